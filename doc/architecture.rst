@@ -1,0 +1,156 @@
+Ardabil-SPC architecture
+========================
+
+Ardabil-SPC classifies the traffic of two 100GbE directions in one
+pipeline clocked at 450 MHz. Every beat that enters a port is written
+into that port's delay line as it arrives, and in parallel the packet's
+headers are parsed into a key. The key waits in a short FIFO for its
+port's slot, passes through classification and the flow table at one
+operation per cycle, and leaves a verdict in a ring. When the packet's
+first beat reaches the end of the delay line, exactly L = 96 cycles after
+it entered, the verdict is read and the whole packet is forwarded or
+dropped. Nothing on the packet path waits for the host, the tables or
+the other port, so a forwarded packet always takes L cycles.
+
+The behaviour at the ports and registers is specified in the interface
+specification. This document describes how the block is built.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Storage
+   * - ``ard_parse`` (one per port)
+     - Ethernet with up to two VLAN tags, IPv4, IPv6 with up to four
+       extension headers, TCP with the window-scale option, UDP, ICMP and
+       ICMPv6, exception classes; one key exactly D = 16 cycles after the
+       first beat
+     - flops
+   * - ``ard_slot``
+     - Slot rotation (port 0, port 1, maintenance), 8-deep key FIFO per
+       port, overrun drops, stamps, choice of host command or scanner step
+     - flops
+   * - ``ard_label``
+     - Source and destination lanes, four-level 9-way search per lane
+     - 16 node RAMs (4 levels, 2 lanes, 2 banks)
+   * - ``ard_rfc``
+     - RFC phases 0 to 3 and the per-bank class counts
+     - 12 table RAMs (6 tables, 2 banks)
+   * - ``ard_ovl``
+     - 256 overlay rules, bit-vector match, minimum tree, merge with the
+       RFC result
+     - flops
+   * - ``ard_hash``
+     - Canonical key, side, CRC-32 and CRC-32C, four bucket indices
+     - none
+   * - ``ard_ftab``
+     - Four 1K-bucket by 8-way tables, read-modify-write pipeline with
+       pending-write forwarding, placement, scanner steps, host commands
+     - four 1R1W bucket RAMs
+   * - ``ard_state``
+     - Verdict order, TCP machine with window checks, UDP and ICMP
+       pseudo-states, inside the flow-table update stage
+     - none
+   * - ``ard_age``
+     - 1 us tick, time, scanner index, flush and revalidation bookkeeping
+     - flops
+   * - ``ard_verdict``
+     - Delay lines, verdict rings, per-rule counters, log records and
+       log FIFO
+     - 1R1W RAMs
+   * - ``ard_ctl``
+     - AXI4-Lite slave, registers, table window, overlay staging, command
+       and completion FIFOs, commit sequencing, statistics, interrupts
+     - flops, small FIFOs
+
+Every RAM is an instance of ``ard_ram_1rw`` or ``ard_ram_1r1w``, and
+every FIFO of ``ard_fifo``. The wrappers hold a behavioural model for
+simulation, and arrays over 4,096 bits map to the ASAP7 fakeram (1RW)
+and fakeregfile (1R1W) macros for synthesis.
+
+Pipeline
+--------
+
+``ard_slot`` issues one operation per cycle: a port 0 key, a port 1 key
+or a maintenance operation, in a fixed rotation. The operation carries
+its stamps (bank epoch, microsecond time, flush mark and rule) down the
+whole pipeline, so every stage of every operation sees one consistent
+state. Every unit has a fixed latency counted from the slot cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles after the slot
+   * - Labels valid (``ard_label``)
+     - 14
+   * - RFC result (``ard_rfc``, phases 0 and 1 in parallel with the labels)
+     - 22
+   * - Merged classification (``ard_ovl``) and hashed operation (``ard_hash``)
+     - 24
+   * - Verdict written to the ring (``ard_ftab`` with ``ard_state``)
+     - 32
+
+The table RAMs are single-port per bank. Packets of a bank occupy its
+RAMs in at most two cycles of three, and the host window uses the free
+cycles, so a RAM never sees two accesses in one cycle.
+
+Latency budget
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles after the first beat
+   * - Parse to key (D)
+     - 16
+   * - Key FIFO wait, 8 deep, one slot in three
+     - up to 26
+   * - Slot to verdict in the ring
+     - 32
+   * - Ring write
+     - 1
+   * - Total at worst
+     - 75, against L = 96
+
+The verdict ring is indexed by the per-port packet sequence number and
+holds 128 entries, more than the packets that can start within L cycles.
+A bound checker asserts that the ring entry has been written before the
+packet's first beat leaves.
+
+Flow table
+----------
+
+An operation reads its four candidate buckets, one per table, compares
+the 32 ways, decides in the update stage and writes back the buckets it
+changed a fixed number of cycles later. Each table sees exactly one read
+and at most one write per cycle. Operations one cycle apart can touch
+the same flow or the same bucket, so the update stage is a one-cycle
+loop whose bucket input comes from the youngest older operation that
+wrote the same table and bucket, or from the RAM when none did. The
+loop holds no arithmetic: window and liveness compares against both the
+stored value and the candidate value of the operation ahead are made
+before it, key equality with the operations ahead is computed early, and
+each bucket carries per-way live bits and a live count.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+   * - Flow buckets (4 x 1,024 x 8 entries of 654 bits)
+     - 21.4 Mbit
+   * - RFC tables, two banks
+     - 12.1 Mbit
+   * - Label nodes, two lanes, two banks
+     - 3.5 Mbit
+   * - Delay lines, verdict rings, counters, log FIFO
+     - about 0.8 Mbit

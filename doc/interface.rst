@@ -1,0 +1,1231 @@
+Ardabil-SPC interface specification
+===================================
+
+Ardabil-SPC classifies the packets of two 100GbE directions and forwards
+or drops each one after a fixed delay. Every beat you present on
+``s_axis0`` leaves on ``m_axis0`` exactly L = 96 cycles later if its
+packet is forwarded, and the same holds for port 1. Nothing you do on
+the control port, no table state and no traffic on the other port
+changes that delay. This document specifies everything you can observe
+at the ports and registers. The field positions it names are those of
+``rtl/ard_defs.vh`` and ``include/ard_regs.h``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``aclk``
+     - in
+     - 1
+     - Clock, 450 MHz
+   * - ``aresetn``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis0_tdata``, ``s_axis1_tdata``
+     - in
+     - 512
+     - Frame bytes, byte i of the beat in bits 8i+7..8i
+   * - ``s_axis0_tkeep``, ``s_axis1_tkeep``
+     - in
+     - 64
+     - Contiguous from byte 0; only a ``tlast`` beat may be partial
+   * - ``s_axis0_tlast``, ``s_axis1_tlast``
+     - in
+     - 1
+     - Last beat of a frame
+   * - ``s_axis0_tuser``, ``s_axis1_tuser``
+     - in
+     - 1
+     - MAC error, meaningful on the ``tlast`` beat
+   * - ``s_axis0_tvalid``, ``s_axis1_tvalid``
+     - in
+     - 1
+     - Beat valid; may drop for any number of cycles inside a frame
+   * - ``s_axis0_tready``, ``s_axis1_tready``
+     - out
+     - 1
+     - High whenever the block is out of reset
+   * - ``m_axis0_*``, ``m_axis1_*``
+     - out
+     - as input
+     - ``tdata``, ``tkeep``, ``tlast``, ``tuser``, ``tvalid``; no ``tready``
+   * - ``m_axis_log_tdata``
+     - out
+     - 512
+     - Log records
+   * - ``m_axis_log_tkeep``, ``m_axis_log_tlast``, ``m_axis_log_tvalid``
+     - out
+     - 64, 1, 1
+     - Log stream control
+   * - ``m_axis_log_tready``
+     - in
+     - 1
+     - Log back-pressure, never reaches the packet path
+   * - ``s_axil_*``
+     - in/out
+     - 12-bit address, 32-bit data
+     - AXI4-Lite slave, all five channels
+   * - ``irq``
+     - out
+     - 1
+     - Level, OR of the enabled interrupt status bits
+
+Port 0 carries one direction of the link and port 1 the other. A packet
+that enters on ``s_axis0`` leaves on ``m_axis0``.
+
+Timing
+------
+
+Cycle n is the rising edge E0 + n of ``aclk``, where E0 is the first edge
+at which ``aresetn`` is sampled high. A transfer at cycle n happens at
+that edge.
+
+Latency
+~~~~~~~
+
+A beat accepted at cycle m leaves at cycle m + 96 if its packet is
+forwarded, unchanged in ``tdata``, ``tkeep``, ``tlast`` and ``tuser``.
+Gaps inside a packet are therefore kept as they came. A dropped packet's
+beats never appear. The receiver on ``m_axis0`` and ``m_axis1`` must
+take every beat.
+
+Key and slot
+~~~~~~~~~~~~
+
+Each port's parser produces one key per packet at cycle p = n + D, where
+n is the cycle of the packet's first beat and D = 16. Keys wait in an
+8-deep FIFO per port for their port's slot. Cycle s belongs to port 0
+when s mod 3 = 0, to port 1 when s mod 3 = 1, and to the maintenance
+slot when s mod 3 = 2. The slot cycle of a packet is the smallest s > p
+with s mod 3 equal to its port and s greater than the slot cycle of the
+port's previous classified packet.
+
+When a key arrives at cycle p and its FIFO already holds eight keys
+(keys of the same port with p' <= p and slot s' > p), the packet is not
+classified. It is dropped with reason OVERRUN and rule NONE, and the
+overrun statistic and interrupt record it. At line rate (one 64-byte
+frame every 3.02 cycles per port at most) this never happens.
+
+Stamps
+~~~~~~
+
+A packet carries the state of its slot cycle through the whole pipeline.
+
+* The microsecond time is floor(s / 450) mod 2^32. The time counter
+  starts at 0 at cycle 0 and reads in the TIME register.
+* The bank epoch is the active epoch at cycle s. A commit flips it at one
+  cycle between the start and the completion of the commit command, so
+  every packet is classified and tracked wholly under one policy.
+* The flush mark and flush rule are those in force at cycle s (see
+  flush).
+
+The maintenance slot carries at most one host flow command (insert,
+query, delete or flush) in any 16 consecutive maintenance slots. The
+others carry scanner steps once the flow-table init sweep is done.
+
+Packet sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Packets of each port are numbered from 0 after reset, modulo 128. Log
+records carry the number (PSEQ).
+
+Reset
+-----
+
+While ``aresetn`` is low every ready and valid output is low, so no port
+accepts a transfer. From cycle 0 on, ``s_axis*_tready`` and the AXI4-Lite
+ready outputs are high, so a beat or a register access can complete at
+cycle 1 at the earliest. ``m_axis*_tvalid`` stays low until 96 cycles
+after reset.
+
+RAM contents are not trusted after reset. The flow table (1,024 cycles)
+and the per-rule counters are swept clear after reset, and
+STATUS.INIT_DONE rises when both sweeps are done. Flow commands and
+commits wait for it. Both banks start without a valid policy, so until
+the first commit every packet gets the no-policy action, which is drop
+after reset. Table window writes need no sweep and work from cycle 1.
+Every register returns to its reset value, the overlay slots are
+invalid, the command and completion FIFOs are empty and bank 0 is the
+active bank.
+
+Parser
+------
+
+The parser reads the first 256 bytes (four beats) of each frame. A
+header byte is usable only if its beat was accepted no later than cycle
+n + 6. If the walk needs a byte of a later beat while the frame has not
+ended, the key gets exception class LATE. A byte beyond the end of the
+frame gives the truncation classes below instead.
+
+When the last beat of a frame is accepted no later than cycle n + 15
+with ``tuser`` set, the key gets class MAC_ERROR, which takes precedence
+over every other class. For longer frames the verdict is decided before
+the error is known, and such a frame can already have updated flow
+state. Every accepted ``tlast`` beat with ``tuser`` set counts in the
+MACERR statistic of its port.
+
+Otherwise the first fault met while walking the headers in order decides
+the class. When the class is not zero every other key field is zero.
+
+Ethernet
+~~~~~~~~
+
+After the two MAC addresses, EtherType 0x8100 or 0x88A8 introduces a
+VLAN tag of four bytes, with at most two tags. A third tag gives NON_IP.
+After the tags, 0x0800 is IPv4, 0x86DD is IPv6 and any other value gives
+NON_IP. A frame that ends before its EtherType is complete gives
+L2_RUNT.
+
+IPv4
+~~~~
+
+The version must be 4, IHL at least 5 and the total length at least
+IHL x 4, or the class is IPV4_HDR. The header must lie inside the frame
+and the total length must not exceed the bytes from the IP header on,
+or the class is L3_TRUNC. A longer frame is padding and is accepted.
+Options are skipped. The address is placed in bits 127..96 of the
+128-bit address field, the lower bits are zero and the family bit is 0.
+The L4 length is the total length minus IHL x 4. A fragment offset other
+than zero marks a non-first fragment (FRAG = 1), which carries no ports
+and no TCP fields. A first fragment is parsed as a whole packet.
+
+IPv6
+~~~~
+
+The version must be 6 and the payload length non-zero, or the class is
+IPV6_HDR. The 40 header bytes must lie inside the frame and the payload
+length must not exceed the frame's remaining bytes, or the class is
+L3_TRUNC. Next-header values 0, 43 and 60 are extension headers of
+(length + 1) x 8 bytes, and 44 is the fragment header of 8 bytes. A
+fragment header with a non-zero offset sets FRAG and ends the walk with
+its next header as protocol. At most four extension headers are walked
+and each must end by byte 192 of the frame, or the class is IPV6_EXT.
+An extension header that runs past the end of the frame gives L3_TRUNC.
+Any other next header ends the chain and is the protocol. The L4 length
+is the payload length minus the extension bytes (negative gives
+IPV6_EXT).
+
+TCP, UDP and ICMP
+~~~~~~~~~~~~~~~~~
+
+A TCP header needs 20 bytes inside the frame and inside the L4 length,
+or the class is L4_TRUNC. A data offset below 5 gives TCP_HDR, and a
+header longer than the L4 length or the frame gives L4_TRUNC. The key
+holds the ports, sequence and acknowledgment numbers, flags, window and
+PAYLEN = L4 length - data offset x 4. In the options, kind 0 ends the
+list, kind 1 is one byte, and every other kind has a length byte. A
+length below 2, an option running past the header, or a window-scale
+option (kind 3) whose length is not 3 gives TCP_HDR. A valid window
+scale sets WSOK and WSCALE = min(value, 14), and the last one wins.
+
+UDP needs 8 bytes, or the class is L4_TRUNC, and PAYLEN is the L4 length
+minus 8.
+
+ICMP on IPv4 and ICMPv6 on IPv6 need 4 bytes, and echo messages (types
+8 and 0, ICMPv6 128 and 129) need 8, or the class is L4_TRUNC. DPORT
+holds the type in bits 15..8 and the code in bits 7..0, and SPORT holds
+the echo identifier, or 0 for other messages. PAYLEN is the L4 length
+minus 8 for echo and minus 4 otherwise. ICMP on IPv6 and ICMPv6 on IPv4
+are handled as other protocols, whose ports are zero and whose PAYLEN is
+the L4 length.
+
+Exception classes
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Name
+     - Cause
+   * - 0
+     - NONE
+     - Parsed
+   * - 1
+     - MAC_ERROR
+     - Last beat with ``tuser`` by cycle n + 15
+   * - 2
+     - L2_RUNT
+     - Frame ends inside the Ethernet header or a VLAN tag
+   * - 3
+     - NON_IP
+     - EtherType not IPv4 or IPv6, or a third VLAN tag
+   * - 4
+     - IPV4_HDR
+     - Bad version, IHL or total length
+   * - 5
+     - IPV6_HDR
+     - Bad version or zero payload length
+   * - 6
+     - IPV6_EXT
+     - More than four extension headers, or one ending past byte 192
+   * - 7
+     - L3_TRUNC
+     - IP header or extension header beyond the frame
+   * - 8
+     - L4_TRUNC
+     - L4 header beyond the frame or the L4 length
+   * - 9
+     - TCP_HDR
+     - Data offset below 5 or malformed options
+   * - 10
+     - LATE
+     - A needed header byte arrived after cycle n + 6
+
+Classification
+--------------
+
+Rules
+~~~~~
+
+An RFC rule has a source and a destination prefix, a source and a
+destination port range, a protocol or any, and an action. Its index,
+0 to 4,095, is its priority, lower first, and its rule id. Prefixes are
+taken on the 129-bit address line {family, address}, with the family
+bit on top. A length of 0 matches any address, 1 matches the family
+only, and an IPv4 or IPv6 /n prefix has line length n + 1. A rule whose
+source or destination port range is not the full 0 to 65,535 never
+matches a non-first fragment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Code
+     - Meaning
+   * - DENY
+     - 0
+     - Drop
+   * - ALLOW
+     - 1
+     - Forward statelessly; a live flow entry is still updated
+   * - CREATE
+     - 2
+     - Forward; a lone SYN or a first UDP or ICMP echo request may create an entry
+   * - CHECK
+     - 3
+     - Forward only with a live flow entry
+
+Overlay rules (see overlay) have rule ids 4,096 + slot. Rule id 8,191
+(NONE) marks a packet that no rule decided.
+
+Labels
+~~~~~~
+
+Each address field maps to an 11-bit label and an uncovered bit through
+a four-level search over the address line (source tables 0 to 3,
+destination tables 4 to 7). Level k holds 1, 9, 81 and 729 nodes, and
+the table address is the node index within the level. A node holds
+eight 129-bit boundaries b0 to b7, boundary i at entry bits
+129i + 128 .. 129i, in non-decreasing order. The branch is the number
+of boundaries at or below the line (0 to 8), the search starts at node
+0 of level 1, and the node at the next level is node x 9 + branch. A
+level-4 node also holds nine 12-bit leaves at bits 1032 + 12j, each
+{uncovered, label}, and the lane returns the leaf of its branch. Nodes
+are 1,032 bits wide at levels 1 to 3 and 1,140 bits at level 4.
+
+The table compiler makes the label of an address the id of its longest
+matching prefix among the field's distinct prefixes, the wildcard
+counting as the /0 prefix. The uncovered bit is set when no prefix
+covers the address and the field has no wildcard, and it forces the RFC
+result to no match. Any 2,048 prefixes per field, IPv4 and IPv6 mixed,
+fit.
+
+RFC phases
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Id
+     - Entries
+     - Index
+   * - PH0_SPORT
+     - 8
+     - 65,536
+     - source port
+   * - PH0_DPORT
+     - 9
+     - 65,536
+     - destination port
+   * - PH0_PROTO
+     - 10
+     - 4,096
+     - {FRAG, protocol, flag class}
+   * - PH1 (T1)
+     - 11
+     - 65,536
+     - ((sport_id x CNT_DPORT + dport_id) x CNT_PROTO + proto_id) mod 2^16
+   * - PH2 (T2)
+     - 12
+     - 131,072
+     - (src_label x CNT_DLABEL + dst_label) mod 2^17
+   * - PH3 (T3)
+     - 13
+     - 65,536
+     - (t1_class x CNT_T2 + t2_class) mod 2^16
+
+Entries are 16 bits. The flag class is {RST, ACK, SYN} of a TCP packet
+that is not a fragment, and 0 otherwise. For ICMP and ICMPv6 the ports
+are those of the key (identifier, and type and code). A T3 entry holds
+the match bit (15), the action (14..13), a zero bit (12) and the rule
+index (11..0).
+
+The four class counts are per-bank registers in table 14 (BANKREG):
+address 0 CNT_DPORT, 1 CNT_PROTO, 2 CNT_DLABEL and 3 CNT_T2, 16 bits,
+reset 0. Every table and count exists once per bank, and a packet uses
+the bank of its stamped epoch in every phase.
+
+Overlay
+~~~~~~~
+
+The overlay holds 256 rules, all invalid after reset. A rule is 384 bits
+(twelve words).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127..0
+     - SRC
+     - Source address
+   * - 255..128
+     - DST
+     - Destination address
+   * - 263..256
+     - SLEN
+     - Source length on the address line, 0 to 129 (larger acts as 129)
+   * - 264
+     - SFAM
+     - Source family
+   * - 279..272
+     - DLEN
+     - Destination length on the address line
+   * - 280
+     - DFAM
+     - Destination family
+   * - 303..288, 319..304
+     - SPLO, SPHI
+     - Source port range
+   * - 335..320, 351..336
+     - DPLO, DPHI
+     - Destination port range
+   * - 359..352
+     - PROTO
+     - Protocol
+   * - 360
+     - PANY
+     - Any protocol
+   * - 379..368
+     - PRIO
+     - Priority
+   * - 381..380
+     - ACT
+     - Action
+   * - 383
+     - VALID
+     - Rule in use
+
+A packet matches a valid rule when the top SLEN bits of its source line
+equal those of {SFAM, SRC}, the same holds for the destination, both
+ports are inside their ranges, and the protocol matches or PANY is set.
+The winner among matching overlay rules is the one with the smallest
+(PRIO, slot). It beats the RFC winner r when PRIO <= r, and always when
+no RFC rule matched. The combined list therefore has one order, in which
+an overlay rule of priority p sits just before RFC rule p and overlay
+rules of equal priority go by slot. A packet that matches nothing gets
+the DEFAULT_ACTION register's action and rule NONE.
+
+An overlay write is applied between two slots before its write response
+is returned. Every packet slotted before the OVL_CMD write was accepted
+sees the old rule, every packet slotted after the response sees the new
+rule, and a packet slotted in between sees one or the other, wholly.
+
+Flow table
+----------
+
+All time and sequence arithmetic is modulo 2^32, and (int32)(a - b)
+denotes the 32-bit difference read as a signed number.
+
+Keys and sides
+~~~~~~~~~~~~~~
+
+A packet's endpoints A = (source address, source port) and
+B = (destination address, destination port) are compared as 144-bit
+numbers {address, port}. When A <= B the low endpoint is A and the
+packet's side is 0, otherwise the low endpoint is B and the side is 1.
+For ICMP and ICMPv6 echo messages both endpoints use the echo identifier
+as their port, so both directions find one entry. The canonical key is
+{protocol, high port, low port, high address, low address, family}, 297
+bits with the family at bit 0. The window record of side 0 is WR0 and
+that of side 1 is WR1, and ORIG holds the originator's side.
+
+Hashes and placement
+~~~~~~~~~~~~~~~~~~~~
+
+The canonical key, zero-extended to 304 bits, is taken as 38 bytes with
+byte i = K[8i+7 .. 8i]. h1 is the standard reflected CRC-32 (polynomial
+0x04C11DB7, initial value and final XOR 0xFFFFFFFF) of those bytes, and
+h2 is CRC-32C (reflected polynomial 0x82F63B78, same initial value and
+final XOR). With m1 = h1 + SALT0 and m2 = h2 + SALT1 modulo 2^32, the
+candidate buckets are m1[9:0] in table 0, m1[25:16] in table 1, m2[9:0]
+in table 2 and m2[25:16] in table 3. Two different polynomials keep the
+hashes independent, and the carries of the salt addition keep a crafted
+all-table collision from surviving a salt change.
+
+Each of the four tables holds 1,024 buckets of 8 ways. An entry is live
+for an operation when it is valid, (now - SEEN) <= TMO as unsigned
+numbers, and it is not flushed (RULE equal to the stamped flush rule
+with FMARK different from the stamped flush mark). An entry that is not
+live is a miss and a free way, whether or not the scanner has removed
+it yet. A hit is a live entry whose key equals the canonical key, and a
+key is never held twice. A new entry goes to the candidate bucket with
+the fewest live entries, the lowest table on a tie, and there to the
+lowest free way. When all four candidates hold eight live entries the
+table is full for that key.
+
+Entry format
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - VALID
+     - 1
+     - Entry in use
+   * - KEY
+     - 297
+     - Canonical key
+   * - STATE
+     - 4
+     - Flow state
+   * - ORIG
+     - 1
+     - Originator's side
+   * - HOST
+     - 1
+     - Inserted by the host
+   * - FMARK
+     - 1
+     - Flush mark at insertion
+   * - RULE
+     - 13
+     - Rule id that created the entry
+   * - GEN
+     - 2
+     - Policy generation
+   * - SEEN
+     - 32
+     - Time of the last accepted packet, in microseconds
+   * - TMO
+     - 32
+     - Timeout in microseconds
+   * - WR0, WR1
+     - 135 each
+     - Window records: END, MAXEND, MAXWIN (32 each), SCALE (4), UNKNOWN, FIN, FINACK, FINEND (32)
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Timeout register
+   * - SYN_SENT
+     - 1
+     - TIMEOUT[0]
+   * - SYN_RECV
+     - 2
+     - TIMEOUT[1]
+   * - ESTABLISHED
+     - 3
+     - TIMEOUT[2]
+   * - CLOSING
+     - 4
+     - TIMEOUT[3]
+   * - CLOSED
+     - 5
+     - TIMEOUT[4]
+   * - UDP_NEW
+     - 6
+     - TIMEOUT[5]
+   * - UDP_REPLIED
+     - 7
+     - TIMEOUT[6]
+   * - ICMP_NEW
+     - 8
+     - TIMEOUT[7]
+   * - ICMP_REPLIED
+     - 9
+     - TIMEOUT[8]
+
+When an accepted packet changes the state, TMO takes the new state's
+register. While the state stays, TMO stays, so a host-set timeout lasts
+until the state changes. An accepted packet sets SEEN to its time.
+
+Verdict order
+~~~~~~~~~~~~~
+
+The first row that applies decides the packet's verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Condition
+     - Result
+   * - 1
+     - Exception class set
+     - Forward if EXC_ACTION has the class bit, reason EXCEPTION, rule NONE, no flow access
+   * - 2
+     - Stamped bank has no valid policy
+     - Forward if NOPOLICY_ACTION, reason NO_POLICY, rule NONE, no flow access
+   * - 3
+     - Non-first fragment, or a protocol other than TCP, UDP and ICMP or ICMPv6 echo
+     - DENY drops (reason DENY_RULE, or DEFAULT without a match), any other action forwards (FWD_STATELESS), no flow access
+   * - 4
+     - Hit on an entry whose GEN differs from the stamped bank's generation
+     - See revalidation
+   * - 5
+     - DENY
+     - Drop, reason DENY_RULE (DEFAULT without a match), entry untouched
+   * - 6
+     - ALLOW
+     - Forward, reason FWD_RULE; on a hit the state machine runs and writes its update when it accepts, or removes the entry on an in-window RST, without changing the verdict; a miss inserts nothing
+   * - 7
+     - CREATE or CHECK, hit
+     - The state machine decides: accept forwards (FWD_FLOW) and updates the entry, reject drops (OUT_OF_STATE) and leaves it untouched, an in-window RST forwards and removes it
+   * - 8
+     - CREATE, miss, a lone SYN, any UDP packet or an ICMP or ICMPv6 echo request
+     - Insert and forward (FWD_FLOW); with the table full for the key, the collision action (COLLISION_ACTION, reason COLLISION)
+   * - 9
+     - CREATE or CHECK, miss, anything else
+     - Drop, reason NO_ENTRY
+
+A lone SYN has SYN set and ACK, RST and FIN clear. A dropped packet never
+changes an entry, and in particular never refreshes SEEN. The only drop
+that changes the table is the revalidation removal below. One exception
+applies to row 7: a TCP entry in CLOSED hit by a lone SYN under a CREATE
+rule is restarted in place as a new SYN_SENT entry of that packet, as if
+it had been inserted, and the packet is forwarded. A client without
+TIME-WAIT can therefore reconnect at once from the same port.
+
+Revalidation
+~~~~~~~~~~~~
+
+A commit with ARD_REVALIDATE gives the new bank a generation one above
+the old bank's, and a plain commit copies it. On a hit whose GEN differs
+from the stamped bank's generation G, a packet from the originator's
+side revalidates the entry (GEN becomes G and the rows above continue
+with the hit) when its action is CREATE, or CHECK for a host-inserted
+entry. Under any other action, DENY included, the entry is removed and
+the packet dropped with reason REVALIDATE. A packet from the other side
+continues with the hit under its own action, but it changes neither
+SEEN nor GEN, so a responder alone cannot keep a revoked flow alive.
+
+New entries
+~~~~~~~~~~~
+
+An entry created by a packet is valid with the canonical key, state
+SYN_SENT, UDP_NEW or ICMP_NEW, ORIG set to the packet's side, HOST clear,
+FMARK and GEN from the packet's stamps, RULE from its classification,
+SEEN set to its time and TMO from the state's register. A TCP entry fills
+the sender's window record from the SYN, and the other record starts
+unknown with every other field zero. UDP and ICMP entries keep zero
+records.
+
+TCP window tracking
+~~~~~~~~~~~~~~~~~~~
+
+For a packet from side S to side R, end = SEQ + PAYLEN + SYN + FIN, and
+the scaled window is WIN when SYN is set and WIN << S.SCALE otherwise.
+When ACK is clear the acknowledgment value used is R.END. A record holds
+END (highest sequence end S sent), MAXEND (highest acknowledgment plus
+window that R advertised, the limit of S's sequence), MAXWIN (largest
+scaled window S advertised), SCALE and the UNKNOWN, FIN, FINACK and
+FINEND fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Condition
+     - Skipped when
+   * - C1
+     - (int32)(SEQ - S.MAXEND) <= 0
+     - S unknown
+   * - C2
+     - (int32)(end - (S.END - R.MAXWIN)) >= 0
+     - S or R unknown
+   * - C3
+     - (int32)(ack - R.END) <= 0
+     - R unknown
+   * - C4
+     - (int32)(ack - (R.END - mw)) >= 0, mw = S.MAXWIN, or 66,000 when S.MAXWIN is 0
+     - S or R unknown
+
+A packet is in window when every check that is not skipped passes. An
+RST is in window when C1 and C2 pass.
+
+A record is filled when S is unknown, or by the SYN or SYN+ACK that opens
+the side. The fill sets END to end, MAXWIN to the larger of the scaled
+window and 1, MAXEND to END + MAXWIN, and clears UNKNOWN. A SYN or
+SYN+ACK also sets SCALE to WSCALE when WSOK, else 0. A filled packet is
+accepted without the checks.
+
+On every accepted packet, after any fill, MAXWIN takes the larger of
+itself and the scaled window, END takes end when (int32)(end - END) > 0,
+and when ACK is set and (int32)(ack + window - R.MAXEND) > 0, R.MAXEND
+takes ack + window. R.MAXEND is updated even while R is unknown, and a
+later fill of R overwrites it.
+
+A host-inserted entry has both records unknown with SCALE 14, the largest
+legal scale, because the host does not know the scale the connection
+negotiated. A record filled later keeps that scale.
+
+TCP states
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Packet
+     - Outcome
+   * - SYN_SENT
+     - Lone SYN from the originator
+     - Accept (retransmission), refill the record
+   * - SYN_SENT
+     - SYN+ACK from the other side with ack = originator END
+     - Fill the responder's record, update, SYN_RECV
+   * - SYN_SENT
+     - RST+ACK from the other side with ack = originator END, or RST from the originator
+     - Remove
+   * - SYN_RECV
+     - ACK from the originator without SYN or RST, in window, ack = responder END
+     - ESTABLISHED, and a FIN in it then counts as below
+   * - SYN_RECV
+     - Lone SYN from the originator, or SYN+ACK from the responder with ack = originator END
+     - Accept, no change of state
+   * - SYN_RECV
+     - RST in window
+     - Remove
+   * - ESTABLISHED, CLOSING
+     - SYN set
+     - Reject
+   * - ESTABLISHED, CLOSING
+     - RST
+     - Remove when in window, else reject
+   * - ESTABLISHED, CLOSING
+     - Any other packet in window
+     - Accept; FIN sets S.FIN, S.FINEND = end and CLOSING; an ACK with R.FIN set and (int32)(ack - R.FINEND) >= 0 sets R.FINACK; both FIN and both FINACK give CLOSED
+   * - CLOSED
+     - Lone SYN
+     - Restart under CREATE (see verdict order), else reject
+   * - CLOSED
+     - RST in window
+     - Remove
+   * - CLOSED
+     - Any other packet in window
+     - Accept, no change of state (a final ACK or a retransmitted FIN)
+
+Any packet that the table does not list for the state is rejected, and so
+is any packet out of window.
+
+UDP and ICMP
+~~~~~~~~~~~~
+
+Every UDP packet of a live entry is accepted. One from the other side
+moves UDP_NEW to UDP_REPLIED. ICMP and ICMPv6 echo entries behave the
+same way with ICMP_NEW and ICMP_REPLIED.
+
+Scanner
+~~~~~~~
+
+Each scanner step takes one bucket index in all four tables, starting
+at 0 and wrapping after 1,023. It removes every entry that is not live,
+gives every live entry the current flush mark, and gives every live entry
+whose GEN differs from the current generation G the value G - 1 mod 4.
+Stale generations therefore never alias after a later revalidating
+commit, because such a commit waits for the previous revalidation sweep.
+A sweep takes at most 1,024 x 16 / 15 maintenance slots (7.3 us), so an
+idle entry is removed no later than its timeout plus 8.3 us.
+
+Flush
+~~~~~
+
+A flush of rule r takes a maintenance slot. In that slot the flush mark
+flips and r becomes the flush rule, so from that slot on every operation
+treats an entry of rule r with the old mark as not live. Entries
+created later carry the new mark and are not affected. The flush
+completes once a full sweep that started after its slot has been
+written back, and a second flush waits for that.
+
+Host flow commands
+~~~~~~~~~~~~~~~~~~
+
+You give the key with the originator as source. Each command takes a
+maintenance slot and goes through the same read-modify-write path as the
+packets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Outcome
+   * - FLOW_INSERT (key, state, timeout, rule)
+     - BAD_CMD when the protocol is not TCP, UDP, ICMP on IPv4 or ICMPv6 on IPv6, the state does not fit the protocol or the timeout is outside 1,000 to 3,600,000,000. On a hit the entry is rewritten as a new host entry and the status is EXISTS. On a miss a host entry is placed (DONE), or the status is TABLE_FULL.
+   * - FLOW_QUERY (key)
+     - DONE with state, age (now - SEEN), rule and timeout, or NOT_FOUND
+   * - FLOW_DELETE (key)
+     - Removes the entry and returns its fields with DONE, or NOT_FOUND
+   * - FLOW_FLUSH (rule)
+     - DONE after the flush sweep, BAD_CMD for a rule id above 4,351
+
+A host entry has HOST set, ORIG set to the side of the given source,
+FMARK and GEN from the command's stamps, SEEN set to its time, the given
+rule and timeout, and both window records unknown with SCALE 14. The
+TCP states SYN_SENT to CLOSED, the UDP states and the ICMP states fit
+their protocols.
+
+A host command and a packet of the same key take different slots, and
+their order is that of the slots, which you cannot choose. Either order
+may occur, and both outcomes are correct.
+
+Registers
+---------
+
+The AXI4-Lite port has a 12-bit byte address and 32-bit data. AW and W
+may arrive in either order or together. One write and one read are
+handled at a time, and a new transfer is accepted in the cycle after a
+response handshake. A write with a partial strobe, an access to an
+unmapped address and a refused access give SLVERR, and such a read
+returns 0. A read and a write of one register in the same cycle return
+the old value to the read. Some writes stall, as stated below, by
+delaying their response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x41524431
+     -
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] COMMIT_PENDING, [2] ACTIVE_EPOCH, [3] POLICY_VALID of the active bank, [5:4] POLICY_GEN of the active bank, [6] REVAL_BUSY, [7] FLUSH_BUSY, [8] CMD_FULL, [9] CPL_VALID, [10] TBL_BUSY, [11] CNT_BUSY
+   * - 0x00C
+     - CTRL
+     - RW
+     - 1
+     - [0] LOG_ENABLE
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] CMD_DONE, [1] COMMIT_DONE, [2] LOG_OVERFLOW, [3] KEY_OVERRUN, [4] COLLISION, [5] CMD_ERROR
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits
+   * - 0x018
+     - TIME
+     - RO
+     - 0
+     - Microsecond time
+   * - 0x01C
+     - SALT0
+     - RW
+     - 0x9E3779B9
+     - Hash salt of tables 0 and 1
+   * - 0x020
+     - SALT1
+     - RW
+     - 0x7F4A7C15
+     - Hash salt of tables 2 and 3
+   * - 0x024
+     - DEFAULT_ACTION
+     - RW
+     - 0
+     - [1:0] action when no rule matches
+   * - 0x028
+     - NOPOLICY_ACTION
+     - RW
+     - 0
+     - [0] forward while the stamped bank has no valid policy
+   * - 0x02C
+     - COLLISION_ACTION
+     - RW
+     - 0
+     - [0] forward without an entry when no way is free
+   * - 0x030
+     - EXC_ACTION
+     - RW
+     - 0
+     - [15:0] forward packets of exception class c when bit c is set
+   * - 0x040 + 4i
+     - TIMEOUT[i], i = 0 to 8
+     - RW
+     - see below
+     - Timeout of state i + 1 in microseconds, 1,000 to 3,600,000,000, other values refused
+   * - 0x080
+     - TBL_SEL
+     - RW
+     - 0
+     - [3:0] table id, [8] bank
+   * - 0x084
+     - TBL_ADDR
+     - RW
+     - 0
+     - [16:0] entry address
+   * - 0x088
+     - TBL_COUNT
+     - RW
+     - 1
+     - [17:0] entries written by the next write command (0 counts as 1)
+   * - 0x08C
+     - TBL_CMD
+     - WO
+     -
+     - 1 writes the staged entry to TBL_COUNT entries from TBL_ADDR, 2 reads entry TBL_ADDR into the staging words
+   * - 0x100 + 4j
+     - TBL_DATA[j], j = 0 to 63
+     - RW
+     - 0
+     - Staged entry, bit k in word k / 32
+   * - 0x200 + 4j
+     - OVL_DATA[j], j = 0 to 11
+     - RW
+     - 0
+     - Staged overlay rule
+   * - 0x230
+     - OVL_CMD
+     - WO
+     -
+     - [7:0] slot, [8] 0 sets the staged rule, 1 reads the slot into the staging words
+   * - 0x300 + 4j
+     - CMD_DATA[j], j = 0 to 12
+     - RW
+     - 0
+     - Command arguments
+   * - 0x340
+     - CMD_PUSH
+     - WO
+     -
+     - [3:0] opcode; pushes the command, refused when the command FIFO is full
+   * - 0x350
+     - CPL_COUNT
+     - RO
+     - 0
+     - [3:0] completions waiting
+   * - 0x354
+     - CPL_POP
+     - WO
+     -
+     - Removes the head completion
+   * - 0x360 + 4j
+     - CPL_DATA[j], j = 0 to 4
+     - RO
+     - 0
+     - Head completion, zero when none
+   * - 0x380
+     - CNT_RULE
+     - RW
+     - 0
+     - [12:0] takes a snapshot of the rule's counters; stalls until taken; above 4,351 refused
+   * - 0x384 to 0x390
+     - CNT_PKT_LO, CNT_PKT_HI, CNT_BYTE_LO, CNT_BYTE_HI
+     - RO
+     - 0
+     - Snapshot
+   * - 0x400 + 4i
+     - STAT[i], i = 0 to 15
+     - RO, a write clears
+     - 0
+     - Statistics counters, 32 bits, wrapping
+
+The timeout registers reset to 120,000,000 (SYN_SENT), 60,000,000
+(SYN_RECV), 3,600,000,000 (ESTABLISHED), 120,000,000 (CLOSING),
+10,000,000 (CLOSED), 30,000,000 (UDP_NEW), 120,000,000 (UDP_REPLIED),
+30,000,000 (ICMP_NEW) and 30,000,000 (ICMP_REPLIED).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Statistic
+     - Counts
+   * - 0, 1
+     - RX0, RX1
+     - Packets entering each port
+   * - 2, 3
+     - FWD0, FWD1
+     - Packets forwarded
+   * - 4, 5
+     - DROP0, DROP1
+     - Packets dropped
+   * - 6, 7
+     - MACERR0, MACERR1
+     - Last beats with the MAC error bit
+   * - 8, 9
+     - OVERRUN0, OVERRUN1
+     - Keys that found their FIFO full
+   * - 10
+     - EXCEPTION
+     - Packets with an exception class
+   * - 11
+     - COLLISION
+     - Creates that found no free way
+   * - 12
+     - OUT_OF_STATE
+     - Packets the state machine rejected
+   * - 13
+     - LOG_DROP
+     - Log records discarded
+   * - 14
+     - INSERT
+     - Entries created by packets or host inserts
+   * - 15
+     - REMOVE
+     - Entries removed by RST, revalidation, delete or the scanner
+
+Table window
+~~~~~~~~~~~~
+
+To write a table, stage the entry in TBL_DATA, select the table and bank
+in TBL_SEL, set TBL_ADDR and TBL_COUNT, and write 1 to TBL_CMD. The
+window is then busy (STATUS.TBL_BUSY) until every entry is written, one
+per cycle at most in address order. A write to TBL_SEL, TBL_ADDR,
+TBL_COUNT, TBL_CMD or TBL_DATA while the window is busy stalls until it
+is idle, so you can issue writes back to back without polling. A write
+command is refused (SLVERR, nothing written) when the bank is the active
+bank, while COMMIT_PENDING is set, when the table id is above 14, or when
+the entries do not fit the table. A read command is refused only for a
+bad table id or address. You can read either bank at any time, and reads
+of the active bank use cycles that the packets leave free.
+
+Commands and completions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage the arguments in CMD_DATA and write the opcode to CMD_PUSH.
+Commands execute one after another in push order, and each produces
+exactly one completion in that order. A command does not start while
+the completion FIFO (8 deep) is full, and flow commands wait for
+INIT_DONE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Fields
+   * - 0 to 3
+     - Source address, word 0 holding bits 31..0 (an IPv4 address is in word 3)
+   * - 4 to 7
+     - Destination address
+   * - 8
+     - [15:0] source port, [31:16] destination port
+   * - 9
+     - [7:0] protocol, [8] family (1 for IPv6)
+   * - 10
+     - [3:0] state
+   * - 11
+     - Timeout in microseconds
+   * - 12
+     - [12:0] rule id, [16] REVALIDATE, [17] ALL
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+   * - 1
+     - COMMIT (REVALIDATE)
+   * - 2
+     - FLOW_INSERT (key, state, timeout, rule)
+   * - 3
+     - FLOW_QUERY (key)
+   * - 4
+     - FLOW_DELETE (key)
+   * - 5
+     - FLOW_FLUSH (rule)
+   * - 6
+     - CNT_CLEAR (rule, or every rule with ALL)
+
+Any other opcode completes with BAD_CMD. A completion holds the status in
+word 0 bits 3..0, the opcode in bits 7..4 and the command's sequence
+number (pushes since reset, modulo 256) in bits 15..8. Word 1 holds the
+state, word 2 the age in microseconds, word 3 the rule id and word 4 the
+timeout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+   * - DONE
+     - 0
+   * - NOT_FOUND
+     - 1
+   * - EXISTS
+     - 2
+   * - TABLE_FULL
+     - 3
+   * - BUSY
+     - 4
+   * - BAD_CMD
+     - 5
+   * - REFUSED
+     - 6
+
+Commit
+~~~~~~
+
+Pushing a COMMIT sets COMMIT_PENDING at once, and from then until the
+commit completes every table write command is refused. This keeps a
+write posted behind the commit out of the bank that the commit makes
+live. In command order the commit waits for INIT_DONE and, with
+REVALIDATE, for the previous revalidation sweep to finish. It then sets
+the shadow bank's policy-valid bit and generation, flips the active
+epoch between two slots, starts a revalidation sweep when asked, waits
+until every operation stamped with the old bank has passed the flow
+table, and completes with DONE and the COMMIT_DONE interrupt. A commit
+copies no tables, so afterwards the former active bank is the shadow
+bank and still holds the old policy.
+
+Counters
+~~~~~~~~
+
+Rule ids 0 to 4,351 have a 64-bit packet counter and a 64-bit byte
+counter. Every packet whose verdict carries the rule id is counted,
+forwarded or dropped, when its last beat leaves, with its frame length
+in bytes. A CNT_RULE snapshot includes every packet whose last beat
+left before the write was accepted, and a packet leaving during the
+write is included wholly or not at all. A CNT_CLEAR and a packet of the
+same rule meet in either order, and the packet is counted wholly before
+or after the clear.
+
+Log
+---
+
+With CTRL.LOG_ENABLE set, every dropped packet yields one record on
+``m_axis_log``: a metadata beat, then the packet's first two beats (or
+its only beat) with their ``tkeep``, and ``tlast`` on the record's last
+beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31..0
+     - Microsecond time at which the packet's first beat left the delay line
+   * - 32
+     - Port
+   * - 45..33
+     - Rule id
+   * - 49..46
+     - Reason
+   * - 50
+     - Forward bit (0)
+   * - 54..51
+     - Flow state
+   * - 70..55
+     - Frame length in bytes
+   * - 77..71
+     - PSEQ
+
+The other bits are zero and the metadata beat's ``tkeep`` is all ones. A
+record that does not fit in the log FIFO is discarded whole and counted
+(LOG_DROP, LOG_OVERFLOW interrupt). Records of one port keep packet
+order, and records of the two ports interleave in any order but never
+inside a record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Code
+   * - FWD_RULE
+     - 0
+   * - FWD_FLOW
+     - 1
+   * - FWD_STATELESS
+     - 2
+   * - DENY_RULE
+     - 3
+   * - EXCEPTION
+     - 4
+   * - NO_POLICY
+     - 5
+   * - NO_ENTRY
+     - 6
+   * - OUT_OF_STATE
+     - 7
+   * - COLLISION
+     - 8
+   * - OVERRUN
+     - 9
+   * - REVALIDATE
+     - 10
+   * - DEFAULT
+     - 11
+
+Interrupts
+----------
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. CMD_DONE
+is set when a completion is queued, COMMIT_DONE when a commit completes,
+LOG_OVERFLOW when a record is discarded, KEY_OVERRUN and COLLISION with
+their statistics, and CMD_ERROR when a completion carries BAD_CMD,
+TABLE_FULL, BUSY or REFUSED.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Behaviour
+   * - Malformed, truncated or late header
+     - Exception class, EXC_ACTION decides, counted
+   * - Key FIFO full
+     - Drop with reason OVERRUN, counted, interrupt
+   * - No free way for a create
+     - COLLISION_ACTION decides, counted, interrupt
+   * - Packet out of state or window
+     - Drop, counted
+   * - Log FIFO full
+     - Record discarded, counted, interrupt
+   * - Host command error
+     - Completion status, interrupt
+   * - Unmapped or refused AXI4-Lite access
+     - SLVERR
+   * - MAC error bit
+     - Passed through on its beat and counted, MAC_ERROR class when known by cycle n + 15
