@@ -1,0 +1,1 @@
+// Options for slang, each waiver with the reason above it.

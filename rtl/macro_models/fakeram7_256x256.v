@@ -1,0 +1,26 @@
+// Simulation model of fakeram7_256x256
+
+module fakeram7_256x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
+    input  wire [255:0] wd_in,
+    output reg  [255:0] rd_out
+);
+
+  reg [255:0] mem_reg[0:255];
+
+  // Read data is only defined after a read cycle
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_reg[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_reg[addr_in];
+    end else begin
+      rd_out <= {256{1'bx}};
+    end
+  end
+
+endmodule
