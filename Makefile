@@ -1,0 +1,219 @@
+# Ardabil-SPC build and test
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+BUILD_JOBS ?= 4
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=target
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+
+# Shipped builds, as top:file-list. Every one is linted, in both RAM
+# configurations, and elaborated for synthesis.
+LINT_TOPS := \
+  ard_fifo:rtl/ard_prims.f \
+  ard_ram_1rw:rtl/ard_prims.f \
+  ard_ram_1r1w:rtl/ard_prims.f
+ELAB_TOPS := $(LINT_TOPS)
+
+INCLUDE_DIRS := rtl
+RAM_MACRO_DEFINE := ARD_RAM_MACROS
+RAM_MACRO_MODELS := rtl/macro_models/macro_models.f
+VERILATOR_WAIVERS := rtl/lint_waivers.vlt
+SLANG_WAIVERS := rtl/lint_waivers_slang.f
+
+# Tests run by make test, each a test-NAME target, and those among them that
+# are known to fail. Every known failure has an entry in KNOWN_ISSUES.
+TESTS := prims prims_macros prims_4state
+KNOWN_FAIL :=
+KNOWN_ISSUES := doc/known_issues.rst
+
+VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(addprefix -I,$(INCLUDE_DIRS))
+SLANG_FLAGS := --std 1364-2005 -Wextra -Werror $(addprefix -I ,$(INCLUDE_DIRS))
+VERILATOR_TEST_FLAGS := --binary --assert --timing \
+  --x-assign unique --x-initial unique \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
+  $(addprefix -I,$(INCLUDE_DIRS)) -j $(BUILD_JOBS)
+VERILATOR_RUN_FLAGS = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+RAM_MACRO_FLAGS := -D$(RAM_MACRO_DEFINE) -f $(RAM_MACRO_MODELS)
+
+top_of = $(word 1,$(subst :, ,$(1)))
+list_of = $(word 2,$(subst :, ,$(1)))
+
+# Fail unless a file list and every file it names, through nested lists, exist
+define check_files
+check_list() { \
+  test -f "$$1" || { echo "missing file list $$1"; return 1; }; \
+  set -- $$(sed -e 's|//.*||' -e 's|#.*||' "$$1"); \
+  while [ $$# -gt 0 ]; do \
+    case "$$1" in \
+      -f|-F) check_list "$$2" || return 1; shift ;; \
+      -*|+*) ;; \
+      *) test -f "$$1" || { echo "missing file $$1"; return 1; } ;; \
+    esac; \
+    shift; \
+  done; \
+}; \
+for list in $(1); do check_list "$$list"; done
+endef
+
+# Tools that every flow needs. The include below adds its own.
+REQUIRED_TOOLS := $(VERILATOR) $(SLANG) $(PYTHON) verible-verilog-format
+
+.PHONY: help all check-tools format format-check lint elab test coverage formal synth pnr clean
+
+help:
+	@echo "make lint       lint every shipped build"
+	@echo "make elab       read every shipped build for synthesis and check its structure"
+	@echo "make test       run every self-checking test and print a summary"
+	@echo "make test-NAME  run one test ($(TESTS))"
+	@echo "make format     format the RTL and checkers in place"
+	@echo "make check-tools"
+	@echo "make coverage | formal | synth | pnr"
+	@echo "make clean"
+
+all: lint elab test
+
+include tools/tools.mk
+
+check-tools:
+	@missing=0; \
+	for tool in $(REQUIRED_TOOLS); do \
+	  if command -v $$tool > /dev/null; then echo "found $$tool: $$(command -v $$tool)"; \
+	  else echo "missing tool $$tool"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+# Formatting of hand-written RTL and checkers
+FORMAT_FILES = $(wildcard rtl/*.v rtl/macro_models/*.v rtl/sva/*.sv)
+
+format:
+	verible-verilog-format --inplace $(FORMAT_FILES)
+
+format-check:
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+# Lint
+
+LINT_TARGETS := $(foreach entry,$(LINT_TOPS),\
+  $(addsuffix -$(call top_of,$(entry)),lint-verilator lint-verilator-macros lint-slang lint-slang-macros))
+
+define lint_rules
+.PHONY: lint-verilator-$(1) lint-verilator-macros-$(1) lint-slang-$(1) lint-slang-macros-$(1)
+lint-verilator-$(1):
+	@$$(call check_files,$(2) $(RAM_MACRO_MODELS))
+	@echo "lint: $(1) with behavioural RAMs, Verilator"
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(1) $(VERILATOR_WAIVERS) -f $(2)
+lint-verilator-macros-$(1):
+	@$$(call check_files,$(2) $(RAM_MACRO_MODELS))
+	@echo "lint: $(1) with RAM macros, Verilator"
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(1) $(VERILATOR_WAIVERS) -f $(2) $(RAM_MACRO_FLAGS)
+lint-slang-$(1):
+	@$$(call check_files,$(2) $(RAM_MACRO_MODELS) $(SLANG_WAIVERS))
+	@echo "lint: $(1) with behavioural RAMs, slang"
+	$(SLANG) $(SLANG_FLAGS) -f $(SLANG_WAIVERS) --top $(1) -f $(2)
+lint-slang-macros-$(1):
+	@$$(call check_files,$(2) $(RAM_MACRO_MODELS) $(SLANG_WAIVERS))
+	@echo "lint: $(1) with RAM macros, slang"
+	$(SLANG) $(SLANG_FLAGS) -f $(SLANG_WAIVERS) --top $(1) -f $(2) $(RAM_MACRO_FLAGS)
+endef
+
+$(foreach entry,$(LINT_TOPS),$(eval $(call lint_rules,$(call top_of,$(entry)),$(call list_of,$(entry)))))
+
+lint: $(LINT_TARGETS)
+	@echo "lint: $(words $(LINT_TARGETS)) runs passed"
+
+# Elaboration for synthesis
+
+elab: $(ELAB_TARGETS)
+	@echo "elab: $(words $(ELAB_TARGETS)) tops passed"
+
+# Tests
+
+# $(call verilator_test,NAME,TOP,FILE_LIST,C_SOURCES,EXTRA_FLAGS,PLUSARGS)
+# defines test-NAME, which builds TOP in $(BUILD)/NAME and runs it there with
+# SEED. The run gets +top_dir= with the repository path for its input files.
+define verilator_test
+.PHONY: test-$(1)
+test-$(1):
+	@$$(call check_files,$(3))
+	@mkdir -p $(BUILD)/$(1)
+	@echo "test $(1): building $(2)"
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(2) $(VERILATOR_WAIVERS) -f $(3) $(4) $(5) \
+	  --Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+	@echo "test $(1): running with seed $(SEED)"
+	cd $(BUILD)/$(1) && ./V$(2) $(VERILATOR_RUN_FLAGS) +top_dir=$(CURDIR) $(6)
+endef
+
+# $(call python_test,NAME,SCRIPT,ARGS) defines test-NAME, which runs SCRIPT
+# with its scratch folder in TEST_BUILD_DIR.
+define python_test
+.PHONY: test-$(1)
+test-$(1):
+	@test -f $(2) || { echo "missing test script $(2)"; exit 1; }
+	@mkdir -p $(BUILD)/$(1)
+	@echo "test $(1): running $(2)"
+	TEST_BUILD_DIR=$(abspath $(BUILD)/$(1)) TEST_SEED=$(SEED) $(PYTHON) $(2) $(3)
+endef
+
+$(eval $(call verilator_test,prims,tb_prims,dv/unit/prims/prims.f))
+$(eval $(call verilator_test,prims_macros,tb_prims,dv/unit/prims/prims.f,,$(RAM_MACRO_FLAGS)))
+$(eval $(call four_state_test,prims_4state,tb_prims,dv/unit/prims/prims.f))
+
+RESULTS := $(BUILD)/results
+
+# Run one test into its log and record the outcome, never failing here
+result-%:
+	@mkdir -p $(RESULTS)
+	@rm -f $(RESULTS)/$*.status
+	@if $(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; then \
+	  echo pass > $(RESULTS)/$*.status; echo "test $*: passed"; \
+	else \
+	  echo fail > $(RESULTS)/$*.status; echo "test $*: FAILED, end of $(RESULTS)/$*.log:"; \
+	  tail -20 $(RESULTS)/$*.log | sed 's/^/    /'; \
+	fi
+
+test: $(addprefix result-,$(TESTS))
+	@failed=0; \
+	for name in $(KNOWN_FAIL); do \
+	  case " $(TESTS) " in *" $$name "*) ;; *) echo "known failure $$name is not in TESTS"; failed=1 ;; esac; \
+	  grep -qw -- "$$name" $(KNOWN_ISSUES) 2>/dev/null \
+	    || { echo "known failure $$name has no entry in $(KNOWN_ISSUES)"; failed=1; }; \
+	done; \
+	echo; echo "Test summary (seed $(SEED))"; \
+	passed=0; failures=0; known=0; \
+	for name in $(TESTS); do \
+	  status=$$(cat $(RESULTS)/$$name.status 2>/dev/null || echo missing); \
+	  case " $(KNOWN_FAIL) " in *" $$name "*) listed=yes ;; *) listed=no ;; esac; \
+	  if [ "$$status" = pass ]; then \
+	    passed=$$((passed + 1)); note=""; \
+	    [ $$listed = yes ] && note=" (listed as a known failure)"; \
+	    printf '  %-24s pass%s\n' "$$name" "$$note"; \
+	  elif [ $$listed = yes ]; then \
+	    known=$$((known + 1)); printf '  %-24s fail, known issue\n' "$$name"; \
+	  else \
+	    failures=$$((failures + 1)); failed=1; printf '  %-24s %s\n' "$$name" "$${status/fail/FAIL}"; \
+	  fi; \
+	done; \
+	[ $$known -eq 0 ] || echo "$$known known failures, not counted below (see $(KNOWN_ISSUES))"; \
+	echo "$$passed passed, $$failures failed"; \
+	exit $$failed
+
+# Later flows
+
+coverage formal synth pnr:
+	@echo "make $@: not available yet"
+	@exit 1
+
+clean:
+	rm -rf $(addprefix $(BUILD)/,$(TESTS)) $(RESULTS) $(BUILD)/elab
