@@ -18,7 +18,9 @@ SLANG ?= slang
 LINT_TOPS := \
   ard_fifo:rtl/ard_prims.f \
   ard_ram_1rw:rtl/ard_prims.f \
-  ard_ram_1r1w:rtl/ard_prims.f
+  ard_ram_1r1w:rtl/ard_prims.f \
+  ard_slot:rtl/ard_slot.f \
+  ard_verdict:rtl/ard_verdict.f
 ELAB_TOPS := $(LINT_TOPS)
 
 INCLUDE_DIRS := rtl
@@ -169,6 +171,12 @@ endef
 $(eval $(call verilator_test,prims,tb_prims,dv/unit/prims/prims.f))
 $(eval $(call verilator_test,prims_macros,tb_prims,dv/unit/prims/prims.f,,$(RAM_MACRO_FLAGS)))
 $(eval $(call four_state_test,prims_4state,tb_prims,dv/unit/prims/prims.f))
+
+# Unit and top-level tests
+TEST_MAKEFILES := \
+  dv/unit/slotvd/slotvd.mk
+$(foreach file,$(TEST_MAKEFILES),$(if $(wildcard $(file)),,$(error missing test makefile $(file))))
+include $(TEST_MAKEFILES)
 
 RESULTS := $(BUILD)/results
 

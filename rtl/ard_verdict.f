@@ -1,0 +1,7 @@
++incdir+rtl
+-f rtl/ard_prims.f
+rtl/ard_verdict_port.v
+rtl/ard_verdict_cnt.v
+rtl/ard_verdict_log_port.v
+rtl/ard_verdict_log.v
+rtl/ard_verdict.v

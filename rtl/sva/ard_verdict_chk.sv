@@ -1,0 +1,296 @@
+// Verdict unit checker
+
+`include "ard_defs.vh"
+
+module ard_verdict_chk (
+    input logic                       clk,
+    input logic                       aresetn,
+    input logic [                1:0] s_valid,
+    input logic [    `ARD_DATA_W-1:0] s0_data,
+    input logic [    `ARD_KEEP_W-1:0] s0_keep,
+    input logic                       s0_last,
+    input logic                       s0_user,
+    input logic [    `ARD_DATA_W-1:0] s1_data,
+    input logic [    `ARD_KEEP_W-1:0] s1_keep,
+    input logic                       s1_last,
+    input logic                       s1_user,
+    input logic [                1:0] m_valid,
+    input logic [    `ARD_DATA_W-1:0] m0_data,
+    input logic [    `ARD_KEEP_W-1:0] m0_keep,
+    input logic                       m0_last,
+    input logic                       m0_user,
+    input logic [    `ARD_DATA_W-1:0] m1_data,
+    input logic [    `ARD_KEEP_W-1:0] m1_keep,
+    input logic                       m1_last,
+    input logic                       m1_user,
+    input logic [    `ARD_DATA_W-1:0] log_data,
+    input logic [    `ARD_KEEP_W-1:0] log_keep,
+    input logic                       log_last,
+    input logic                       log_valid,
+    input logic                       log_ready,
+    input logic                       vd_valid,
+    input logic                       vd_port,
+    input logic [     `ARD_SEQ_W-1:0] vd_seq,
+    input logic [                1:0] ovr_valid,
+    input logic [   2*`ARD_SEQ_W-1:0] ovr_seq,
+    input logic                       cnt_rd_req,
+    input logic [    `ARD_RULE_W-1:0] cnt_rd_rule,
+    input logic                       cnt_rd_ack,
+    input logic                       cnt_clr_req,
+    input logic [    `ARD_RULE_W-1:0] cnt_clr_rule,
+    input logic                       cnt_clr_all,
+    input logic                       cnt_clr_ack,
+    input logic                       cnt_init_done,
+    input logic [                1:0] ring_read,
+    input logic [                1:0] ring_hit,
+    input logic [`ARD_RING_DEPTH-1:0] ring0_valid,
+    input logic [`ARD_RING_DEPTH-1:0] ring1_valid,
+    input logic [                1:0] upd_push,
+    input logic [                1:0] upd_ready,
+    input logic [                4:1] cnt_forward,
+    input logic                       cnt_forward_valid
+);
+
+  localparam int L = `ARD_L;
+  localparam int DATA_W = `ARD_DATA_W;
+  localparam int KEEP_W = `ARD_KEEP_W;
+  localparam int SEQ_W = `ARD_SEQ_W;
+  localparam int META_BEAT_W = 78;
+
+  typedef struct packed {
+    int unsigned       cycle;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              user;
+  } beat_t;
+
+  int unsigned cycle;
+
+  // Count edges since reset
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Port signals by index
+  logic [DATA_W-1:0] s_data [2];
+  logic [KEEP_W-1:0] s_keep [2];
+  logic [       1:0] s_last;
+  logic [       1:0] s_user;
+  logic [DATA_W-1:0] m_data [2];
+  logic [KEEP_W-1:0] m_keep [2];
+  logic [       1:0] m_last;
+  logic [       1:0] m_user;
+
+  assign s_data = '{s0_data, s1_data};
+  assign s_keep = '{s0_keep, s1_keep};
+  assign s_last = {s1_last, s0_last};
+  assign s_user = {s1_user, s0_user};
+  assign m_data = '{m0_data, m1_data};
+  assign m_keep = '{m0_keep, m1_keep};
+  assign m_last = {m1_last, m0_last};
+  assign m_user = {m1_user, m0_user};
+
+  // Every beat leaves L cycles after it entered, unchanged, or its whole
+  // packet is held back.
+  for (genvar port = 0; port < 2; port++) begin : g_line
+    beat_t line[$];
+    logic exit_in_packet;
+    logic packet_forwarded;
+
+    always @(posedge clk) begin
+      beat_t head;
+      if (!aresetn) begin
+        line.delete();
+        exit_in_packet <= 1'b0;
+      end else begin
+        if (line.size() != 0 && line[0].cycle + L == cycle) begin
+          head = line.pop_front();
+          if (!exit_in_packet) begin
+            packet_forwarded <= m_valid[port];
+          end else begin
+            assert (m_valid[port] == packet_forwarded)
+            else $error("ard_verdict: port %0d packet split between forward and drop", port);
+          end
+          if (m_valid[port]) begin
+            assert (m_data[port] == head.data && m_keep[port] == head.keep &&
+                    m_last[port] == head.last && m_user[port] == head.user)
+            else
+              $error(
+                  "ard_verdict: port %0d beat of cycle %0d changed on its way", port, head.cycle
+              );
+          end
+          exit_in_packet <= !head.last;
+        end else begin
+          assert (!m_valid[port])
+          else
+            $error(
+                "ard_verdict: port %0d beat leaves with no beat entered %0d cycles before", port, L
+            );
+        end
+        if (s_valid[port]) begin
+          line.push_back('{cycle, s_data[port], s_keep[port], s_last[port], s_user[port]});
+        end
+      end
+    end
+  end
+
+  // Log records: a metadata beat, then one or two data beats
+  logic log_in_record;
+  int   log_beats;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      log_in_record <= 1'b0;
+      log_beats     <= 0;
+    end else if (log_valid && log_ready) begin
+      log_in_record <= !log_last;
+      log_beats     <= log_last ? 0 : log_beats + 1;
+    end
+  end
+
+  // Reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !aresetn |-> m_valid == 2'b00 && !log_valid)
+  else $error("ard_verdict: output valid in reset");
+
+  a_reset_acks :
+  assert property (@(posedge clk) !aresetn |=> !cnt_rd_ack && !cnt_clr_ack && !cnt_init_done)
+  else $error("ard_verdict: counter handshake right after a reset cycle");
+
+  // Verdict ring
+  a_ring_written :
+  assert property (@(posedge clk) disable iff (!aresetn) ring_read[0] |-> ring_hit[0])
+  else $error("ard_verdict: port 0 first beat left before its verdict arrived");
+
+  a_ring_written1 :
+  assert property (@(posedge clk) disable iff (!aresetn) ring_read[1] |-> ring_hit[1])
+  else $error("ard_verdict: port 1 first beat left before its verdict arrived");
+
+  a_ring_free0 :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      vd_valid && !vd_port |-> !ring0_valid[vd_seq])
+  else $error("ard_verdict: port 0 verdict %0d overwrites a waiting one", vd_seq);
+
+  a_ring_free1 :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      vd_valid && vd_port |-> !ring1_valid[vd_seq])
+  else $error("ard_verdict: port 1 verdict %0d overwrites a waiting one", vd_seq);
+
+  a_overrun_free0 :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      ovr_valid[0] |-> !ring0_valid[ovr_seq[0+:SEQ_W]])
+  else $error("ard_verdict: port 0 overrun overwrites a waiting verdict");
+
+  a_overrun_free1 :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      ovr_valid[1] |-> !ring1_valid[ovr_seq[SEQ_W+:SEQ_W]])
+  else $error("ard_verdict: port 1 overrun overwrites a waiting verdict");
+
+  a_overrun_vs_verdict :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      vd_valid && ovr_valid[vd_port] |-> ovr_seq[vd_port*SEQ_W+:SEQ_W] != vd_seq)
+  else $error("ard_verdict: verdict and overrun for one packet");
+
+  // Counter updates and host requests
+  a_update_room0 :
+  assert property (@(posedge clk) disable iff (!aresetn) upd_push[0] |-> upd_ready[0])
+  else $error("ard_verdict: port 0 counter update lost on a full queue");
+
+  a_update_room1 :
+  assert property (@(posedge clk) disable iff (!aresetn) upd_push[1] |-> upd_ready[1])
+  else $error("ard_verdict: port 1 counter update lost on a full queue");
+
+  a_rd_ack_req :
+  assert property (@(posedge clk) disable iff (!aresetn) cnt_rd_ack |-> cnt_rd_req)
+  else $error("ard_verdict: counter read acknowledged without a request");
+
+  a_rd_ack_pulse :
+  assert property (@(posedge clk) disable iff (!aresetn) cnt_rd_ack |=> !cnt_rd_ack)
+  else $error("ard_verdict: counter read acknowledged twice");
+
+  a_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      cnt_rd_req && !cnt_rd_ack |=> cnt_rd_req && $stable(
+      cnt_rd_rule
+  ))
+  else $error("ard_verdict: counter read request changed before its acknowledge");
+
+  a_clr_ack_req :
+  assert property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack |-> cnt_clr_req)
+  else $error("ard_verdict: counter clear acknowledged without a request");
+
+  a_clr_ack_pulse :
+  assert property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack |=> !cnt_clr_ack)
+  else $error("ard_verdict: counter clear acknowledged twice");
+
+  a_clr_req_hold :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      cnt_clr_req && !cnt_clr_ack |=> cnt_clr_req && $stable(
+      cnt_clr_rule
+  ) && $stable(
+      cnt_clr_all
+  ))
+  else $error("ard_verdict: counter clear request changed before its acknowledge");
+
+  a_init_done_holds :
+  assert property (@(posedge clk) disable iff (!aresetn) cnt_init_done |=> cnt_init_done)
+  else $error("ard_verdict: counter init done dropped");
+
+  // Log stream
+  a_log_hold :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      log_valid && !log_ready |=> log_valid && $stable(
+      log_data
+  ) && $stable(
+      log_keep
+  ) && $stable(
+      log_last
+  ))
+  else $error("ard_verdict: log beat changed before it was taken");
+
+  a_log_meta :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      log_valid && !log_in_record |-> !log_last && log_keep == '1 &&
+      log_data[DATA_W-1:META_BEAT_W] == '0 && !log_data[50])
+  else $error("ard_verdict: log record does not start with a metadata beat");
+
+  a_log_length :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      log_valid && log_last |-> log_beats inside {1, 2})
+  else $error("ard_verdict: log record of %0d beats", log_beats + 1);
+
+  // Coverage
+  c_drop_packet :
+  cover property (@(posedge clk) disable iff (!aresetn) ring_read[0] ##1 !m_valid[0]);
+
+  c_forward_ahead1 :
+  cover property (@(posedge clk) disable iff (!aresetn) cnt_forward_valid && cnt_forward[1]);
+
+  c_forward_ahead2 :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      cnt_forward_valid && cnt_forward[2] && !cnt_forward[1]);
+
+  c_forward_ahead3 :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      cnt_forward_valid && cnt_forward[3] && cnt_forward[2:1] == 2'b00);
+
+  c_forward_ahead4 :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      cnt_forward_valid && cnt_forward[4] && cnt_forward[3:1] == 3'b000);
+
+  c_log_short :
+  cover property (@(posedge clk) disable iff (!aresetn) log_valid && log_ready && log_last &&
+      log_beats == 1);
+
+  c_log_stall :
+  cover property (@(posedge clk) disable iff (!aresetn) log_valid && !log_ready);
+
+  c_clear_all :
+  cover property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack && cnt_clr_all);
+
+endmodule
