@@ -172,7 +172,12 @@ state. Every accepted ``tlast`` beat with ``tuser`` set counts in the
 MACERR statistic of its port.
 
 Otherwise the first fault met while walking the headers in order decides
-the class. When the class is not zero every other key field is zero.
+the class, and within a layer the length checks that need no further
+frame byte come before those that do. The frame's length counts as known
+only when its last beat was accepted by cycle n + 6. Otherwise the IPv4
+total-length and IPv6 payload-length checks against the frame are
+skipped, and a needed byte past the bytes received by then gives LATE.
+When the class is not zero every other key field is zero.
 
 Ethernet
 ~~~~~~~~
@@ -194,7 +199,7 @@ Options are skipped. The address is placed in bits 127..96 of the
 128-bit address field, the lower bits are zero and the family bit is 0.
 The L4 length is the total length minus IHL x 4. A fragment offset other
 than zero marks a non-first fragment (FRAG = 1), which carries no ports
-and no TCP fields. A first fragment is parsed as a whole packet.
+and no TCP fields, and whose PAYLEN is the L4 length. A first fragment is parsed as a whole packet.
 
 IPv6
 ~~~~
@@ -615,7 +620,9 @@ The first row that applies decides the packet's verdict.
      - Drop, reason NO_ENTRY
 
 A lone SYN has SYN set and ACK, RST and FIN clear. A dropped packet never
-changes an entry, and in particular never refreshes SEEN. The only drop
+changes an entry, and in particular never refreshes SEEN. A packet that
+the state machine rejects counts in OUT_OF_STATE under any action,
+ALLOW included. The only drop
 that changes the table is the revalidation removal below. One exception
 applies to row 7: a TCP entry in CLOSED hit by a lone SYN under a CREATE
 rule is restarted in place as a new SYN_SENT entry of that packet, as if
@@ -800,6 +807,8 @@ rule and timeout, and both window records unknown with SCALE 14. The
 TCP states SYN_SENT to CLOSED, the UDP states and the ICMP states fit
 their protocols.
 
+A FLOW_INSERT refused with BAD_CMD takes no maintenance slot.
+
 A host command and a packet of the same key take different slots, and
 their order is that of the slots, which you cannot choose. Either order
 may occur, and both outcomes are correct.
@@ -812,7 +821,8 @@ may arrive in either order or together. One write and one read are
 handled at a time, and a new transfer is accepted in the cycle after a
 response handshake. A write with a partial strobe, an access to an
 unmapped address and a refused access give SLVERR, and such a read
-returns 0. A read and a write of one register in the same cycle return
+returns 0. A write to a read-only register is ignored and answered
+with OKAY. A read and a write of one register in the same cycle return
 the old value to the read. Some writes stall, as stated below, by
 delaying their response.
 
@@ -1126,7 +1136,9 @@ counter. Every packet whose verdict carries the rule id is counted,
 forwarded or dropped, when its last beat leaves, with its frame length
 in bytes. A CNT_RULE snapshot includes every packet whose last beat
 left before the write was accepted, and a packet leaving during the
-write is included wholly or not at all. A CNT_CLEAR and a packet of the
+write is included wholly or not at all. A CNT_CLEAR with ALL sweeps
+every counter in at least 4,352 cycles, and a packet leaving during the
+sweep may or may not be counted. A CNT_CLEAR and a packet of the
 same rule meet in either order, and the packet is counted wholly before
 or after the clear.
 
@@ -1160,11 +1172,12 @@ beat.
    * - 77..71
      - PSEQ
 
-The other bits are zero and the metadata beat's ``tkeep`` is all ones. A
-record that does not fit in the log FIFO is discarded whole and counted
-(LOG_DROP, LOG_OVERFLOW interrupt). Records of one port keep packet
-order, and records of the two ports interleave in any order but never
-inside a record.
+The other bits are zero and the metadata beat's ``tkeep`` is all ones.
+The frame length saturates at 65,535. Each port holds up to 16 records,
+and a record that finds its port's store full when the packet's first
+beat leaves is discarded whole and counted (LOG_DROP, LOG_OVERFLOW
+interrupt). Records of one port keep packet order, and records of the
+two ports interleave in any order but never inside a record.
 
 .. list-table::
    :header-rows: 1
