@@ -1,0 +1,305 @@
+/* Ardabil-SPC transaction-level model */
+
+#ifndef ARD_MODEL_H
+#define ARD_MODEL_H
+
+#include <stdint.h>
+
+#include "ard_compile.h"
+#include "ard_pkt.h"
+#include "ard_rule.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Time is counted in cycles from the first edge after reset (cycle 0).
+ * The model keeps submitted packets until ard_model_advance() passes
+ * their slot cycle, and processes every operation (packet, scanner step,
+ * host flow command) in slot order. Host calls act at the current model
+ * time, the cycle given to the latest ard_model_advance(), and move that
+ * time forward to the slot they take or to their completion.
+ *
+ * Classification is a linear first-match search over the rule list that
+ * was given for the stamped bank plus the overlay. The tables written
+ * through the table window are stored and read back, but never used to
+ * classify.
+ */
+
+typedef struct ard_model ard_model;
+
+/* Model settings that the specification leaves to the implementation */
+typedef struct ard_model_config {
+    /* Cycle at which STATUS.INIT_DONE rises (flow commands and commits
+     * wait for it); default 4,352, one counter entry per cycle */
+    uint64_t init_done_cycle;
+    /* First cycle that may carry a scanner step; the first scanner step
+     * is at the first maintenance slot at or after it; default 1,024 */
+    uint64_t scan_start_cycle;
+    /* Cycles from a scanner step to its write-back, which ends a flush
+     * or revalidation sweep; default ARD_FLOW_LAT */
+    unsigned scan_writeback;
+} ard_model_config;
+
+/* Flow key as the host gives it, with the originator as source.
+ * Addresses are in network order: an IPv4 address fills src[0..3]. For
+ * ICMP echo, sport is the identifier and dport is {type, code}. */
+typedef struct ard_flow_key {
+    unsigned fam;
+    uint8_t src[16];
+    uint8_t dst[16];
+    uint16_t sport;
+    uint16_t dport;
+    uint8_t proto;
+} ard_flow_key;
+
+/* Completion of a host flow command or commit */
+typedef struct ard_flow_rsp {
+    unsigned status;
+    unsigned state;
+    uint32_t age_us;
+    unsigned rule;
+    uint32_t timeout_us;
+} ard_flow_rsp;
+
+/* Expected outcome of one packet */
+typedef struct ard_pkt_result {
+    unsigned port;
+    uint64_t index;           /* packets of this port since reset */
+    unsigned pseq;            /* index mod 128 */
+    unsigned len;
+    uint64_t first_cycle;     /* first beat accepted */
+    uint64_t last_cycle;      /* last beat accepted */
+    uint64_t key_cycle;       /* first_cycle + ARD_D */
+    ard_key key;
+    int mac_error;            /* tuser on the last beat */
+    int overrun;              /* key FIFO full: not classified */
+    uint64_t slot;            /* slot cycle (0 when overrun) */
+    int done;                 /* verdict decided (slot processed) */
+
+    /* Stamps of the slot */
+    unsigned epoch;
+    uint32_t now_us;
+    unsigned fmark;
+    unsigned frule;
+
+    /* Classification (valid when classified) */
+    int classified;
+    ard_match cls;            /* no match: rule NONE, action = default */
+
+    /* Verdict word fields */
+    unsigned fwd;
+    unsigned reason;
+    unsigned rule;
+    unsigned state;
+    uint32_t verdict_word;    /* packed ARD_VD_* layout */
+
+    /* Flow table: side, lookup result and the entry touched */
+    int flow_access;
+    unsigned side;
+    int hit;
+    int inserted;
+    int removed;
+    int revalidated;
+    int placed;               /* table/bucket/way below are meaningful */
+    unsigned table;
+    unsigned bucket;
+    unsigned way;
+} ard_pkt_result;
+
+/* Expected log record: metadata beat then up to two packet beats */
+typedef struct ard_log_record {
+    unsigned port;
+    unsigned pseq;
+    uint64_t index;
+    unsigned beats;           /* 2 or 3 beats in the record */
+    uint8_t data[3][ARD_BEAT_BYTES];
+    uint64_t keep[3];         /* tkeep, bit i for byte i */
+    /* Metadata fields, also packed into data[0] */
+    uint32_t time_us;
+    unsigned rule;
+    unsigned reason;
+    unsigned state;
+    unsigned len;
+} ard_log_record;
+
+/* Life cycle; a new model is in the state right after reset */
+void ard_model_default_config(ard_model_config *config);
+ard_model *ard_model_new(const ard_model_config *config);
+void ard_model_free(ard_model *m);
+void ard_model_reset(ard_model *m);
+
+/* Current model time (cycle) and microsecond time */
+uint64_t ard_model_time(const ard_model *m);
+uint32_t ard_model_now_us(const ard_model *m);
+
+/* Process every operation slotted before cycle, and move time there.
+ * Time never goes back: a cycle at or below the current time does
+ * nothing. */
+void ard_model_advance(ard_model *m, uint64_t cycle);
+
+/*
+ * Submit a packet of port 0 or 1. cycle[] holds the acceptance cycle of
+ * each of ard_beat_count(len) beats (see ard_beat_cycles), mac_error is
+ * tuser on the last beat. Packets of one port must be submitted in
+ * order and before the model time passes their first beat + ARD_D + 1
+ * (their earliest slot). Returns the packet index of the port, or -1
+ * when the packet is out of order or too late. The result is filled in
+ * at once as far as known (key, slot, overrun); the verdict follows when
+ * the model advances past the slot.
+ */
+int64_t ard_model_packet(ard_model *m, unsigned port, const uint8_t *data,
+                         unsigned len, const uint64_t *cycle, int mac_error,
+                         ard_pkt_result *result);
+
+/* Expected outcome by port and PSEQ (the latest packet with that
+ * number) or by packet index; the latest 16,384 packets of a port are
+ * kept. Return 0 when the verdict is decided, 1 while it is pending, -1
+ * when no such packet is known. */
+int ard_model_result(const ard_model *m, unsigned port, unsigned pseq,
+                     ard_pkt_result *result);
+int ard_model_result_index(const ard_model *m, unsigned port,
+                           uint64_t index, ard_pkt_result *result);
+
+/* Expected log records of a port in order; returns 1 with a record, 0
+ * when none is waiting. Only decided drops appear; a record the log FIFO
+ * discards is counted in STAT LOG_DROP by the design, which the model
+ * cannot predict. */
+int ard_model_log_pop(ard_model *m, unsigned port, ard_log_record *record);
+unsigned ard_model_log_count(const ard_model *m, unsigned port);
+
+/* Build the log record of a packet result (it need not be a drop) */
+void ard_model_log_build(const ard_pkt_result *result, const uint8_t *data,
+                         ard_log_record *record);
+
+/* Policy of a bank for the classifier: the RFC rule list that was
+ * compiled into that bank's tables. Refused (-1) for the active bank. */
+int ard_model_set_rules(ard_model *m, unsigned bank, const ard_rule *rules,
+                        unsigned count);
+
+/* Host calls at the current model time. Statuses are ARD_CS_*; slot,
+ * when not NULL, receives the maintenance slot the command took. */
+unsigned ard_model_flow_insert(ard_model *m, const ard_flow_key *key,
+                               unsigned state, uint32_t timeout_us,
+                               unsigned rule, uint64_t *slot);
+unsigned ard_model_flow_query(ard_model *m, const ard_flow_key *key,
+                              ard_flow_rsp *rsp, uint64_t *slot);
+unsigned ard_model_flow_delete(ard_model *m, const ard_flow_key *key,
+                               ard_flow_rsp *rsp, uint64_t *slot);
+unsigned ard_model_flow_flush(ard_model *m, unsigned rule, uint64_t *slot);
+unsigned ard_model_commit(ard_model *m, int revalidate, uint64_t *flip);
+unsigned ard_model_cnt_clear(ard_model *m, unsigned rule, int all);
+
+/* Counter snapshot: packets whose last beat left before now */
+int ard_model_cnt_read(ard_model *m, unsigned rule, uint64_t *packets,
+                       uint64_t *bytes);
+
+/* Overlay slot: set at the current time (between two slots) */
+int ard_model_ovl_set(ard_model *m, unsigned slot, const ard_ovl_rule *rule);
+int ard_model_ovl_get(const ard_model *m, unsigned slot, ard_ovl_rule *rule);
+
+/* Table window storage (never used to classify). Writes to the active
+ * bank, bad ids or out-of-range addresses are refused (-1). */
+int ard_model_tbl_write(ard_model *m, unsigned bank, unsigned table,
+                        unsigned addr, unsigned count, const uint32_t *entry);
+int ard_model_tbl_read(ard_model *m, unsigned bank, unsigned table,
+                       unsigned addr, uint32_t *entry);
+
+/*
+ * Register interface at the current model time, following the register
+ * map: returns 0 (OKAY) or 2 (SLVERR). Stalling writes complete at once
+ * and CMD_PUSH runs the command before it returns, so a completion is
+ * waiting after the push unless the completion FIFO was full.
+ */
+int ard_model_reg_write(ard_model *m, uint32_t addr, uint32_t data);
+int ard_model_reg_read(ard_model *m, uint32_t addr, uint32_t *data);
+
+/* Statistics and interrupt state as the registers would read them */
+uint32_t ard_model_stat(const ard_model *m, unsigned index);
+uint32_t ard_model_irq_status(const ard_model *m);
+
+/* Per-side TCP window record of a flow entry */
+typedef struct ard_window {
+    uint32_t end;
+    uint32_t maxend;
+    uint32_t maxwin;
+    unsigned scale;
+    unsigned unknown;
+    unsigned fin;
+    unsigned finack;
+    uint32_t finend;
+} ard_window;
+
+/* Flow table inspection for tests: the entry a key would hit now (live
+ * at the current time), with its place. Returns 1 when found. */
+typedef struct ard_flow_entry {
+    unsigned valid;
+    uint8_t key[38];          /* canonical key bytes, byte i = K[8i+7:8i] */
+    unsigned state;
+    unsigned orig;
+    unsigned host;
+    unsigned fmark;
+    unsigned rule;
+    unsigned gen;
+    uint32_t seen;
+    uint32_t tmo;
+    ard_window wr[2];
+} ard_flow_entry;
+
+int ard_model_flow_find(const ard_model *m, const ard_flow_key *key,
+                        ard_flow_entry *entry, unsigned *table,
+                        unsigned *bucket, unsigned *way);
+const ard_flow_entry *ard_model_flow_slot(const ard_model *m, unsigned table,
+                                          unsigned bucket, unsigned way);
+unsigned ard_model_flow_live(const ard_model *m);
+
+/* Pack an entry into the ARD_FE_* layout (ARD_WORDS(ARD_FE_W) words) */
+void ard_flow_entry_pack(const ard_flow_entry *entry, uint32_t *vec);
+
+/* Hashes and buckets of the specification */
+uint32_t ard_crc32(const uint8_t *data, unsigned len);
+uint32_t ard_crc32c(const uint8_t *data, unsigned len);
+
+/* Canonical key bytes and side of a host key or a parsed key */
+unsigned ard_canon_flow_key(const ard_flow_key *key, uint8_t *bytes);
+unsigned ard_canon_packet(const ard_key *key, uint8_t *bytes);
+void ard_buckets(const uint8_t *bytes, uint32_t salt0, uint32_t salt1,
+                 unsigned *bucket);
+
+/* TCP window checks of the specification, exposed for self-tests */
+typedef struct ard_tcp_seg {
+    uint32_t seq;
+    uint32_t ack;
+    unsigned flags;
+    uint16_t win;
+    uint16_t paylen;
+    unsigned wscale;
+    unsigned wsok;
+} ard_tcp_seg;
+
+/* Bit i = check C(i+1) passed or was skipped */
+unsigned ard_tcp_checks(const ard_window *sender,
+                        const ard_window *receiver,
+                        const ard_tcp_seg *seg);
+
+/*
+ * One TCP state-machine step on an entry for a packet from side, with
+ * action the classification's action. Returns ARD_TCP_ACCEPT, _REJECT,
+ * _REMOVE or _RESTART; on accept the entry is updated (STATE, records;
+ * TMO is set from timeouts[] when STATE changes, SEEN is the caller's).
+ */
+enum {
+    ARD_TCP_ACCEPT = 0,
+    ARD_TCP_REJECT = 1,
+    ARD_TCP_REMOVE = 2,
+    ARD_TCP_RESTART = 3
+};
+unsigned ard_tcp_step(ard_flow_entry *entry, unsigned side, unsigned action,
+                      const ard_tcp_seg *seg, const uint32_t *timeouts);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,1556 @@
+/* Reference model self-test */
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ard_api.h"
+#include "ard_rand.h"
+#include "ard_regmap.h"
+#include "ard_regs.h"
+
+static unsigned checks;
+static unsigned failures;
+
+static void fail(const char *format, ...)
+{
+    va_list args;
+
+    failures++;
+    fprintf(stderr, "FAIL: ");
+    va_start(args, format);
+    vfprintf(stderr, format, args);
+    va_end(args);
+    fprintf(stderr, "\n");
+}
+
+#define CHECK(cond, ...)                                                       \
+    do {                                                                       \
+        checks++;                                                              \
+        if (!(cond))                                                           \
+            fail(__VA_ARGS__);                                                 \
+    } while (0)
+
+#define CHECK_EQ(seen, expected, what)                                         \
+    do {                                                                       \
+        unsigned long long seen_ = (unsigned long long)(seen);                 \
+        unsigned long long expected_ = (unsigned long long)(expected);         \
+        checks++;                                                              \
+        if (seen_ != expected_)                                                \
+            fail("%s: seen %llu (0x%llx), expected %llu (0x%llx)", what,       \
+                 seen_, seen_, expected_, expected_);                          \
+    } while (0)
+
+/* Frame building */
+
+typedef struct frame {
+    uint8_t data[ARD_MAX_FRAME];
+    unsigned len;
+} frame;
+
+static void put16(uint8_t *at, unsigned value)
+{
+    at[0] = (uint8_t)(value >> 8);
+    at[1] = (uint8_t)value;
+}
+
+static void put32(uint8_t *at, uint32_t value)
+{
+    put16(at, value >> 16);
+    put16(at + 2, value & 0xffff);
+}
+
+/* Ethernet header with tags; returns the offset after the EtherType */
+static unsigned put_eth(frame *f, unsigned tags, unsigned type)
+{
+    unsigned offset = 12;
+    unsigned i;
+
+    memset(f->data, 0, sizeof(f->data));
+    for (i = 0; i < 12; i++)
+        f->data[i] = (uint8_t)(0x10 + i);
+    for (i = 0; i < tags; i++) {
+        put16(f->data + offset, i ? 0x8100 : 0x88a8);
+        put16(f->data + offset + 2, 100 + i);
+        offset += 4;
+    }
+    put16(f->data + offset, type);
+    return offset + 2;
+}
+
+static unsigned put_ipv4(frame *f, unsigned at, unsigned ihl, unsigned proto,
+                         unsigned l4_len, uint32_t src, uint32_t dst,
+                         unsigned frag_word)
+{
+    uint8_t *ip = f->data + at;
+
+    ip[0] = (uint8_t)(0x40 | ihl);
+    put16(ip + 2, 4 * ihl + l4_len);
+    put16(ip + 6, frag_word);
+    ip[8] = 64;
+    ip[9] = (uint8_t)proto;
+    put32(ip + 12, src);
+    put32(ip + 16, dst);
+    f->len = at + 4 * ihl + l4_len;
+    return at + 4 * ihl;
+}
+
+static unsigned put_ipv6(frame *f, unsigned at, unsigned next,
+                         unsigned payload, uint8_t src_last, uint8_t dst_last)
+{
+    uint8_t *ip = f->data + at;
+
+    ip[0] = 0x60;
+    put16(ip + 4, payload);
+    ip[6] = (uint8_t)next;
+    ip[7] = 64;
+    ip[8] = 0x20;
+    ip[9] = 0x01;
+    ip[23] = src_last;
+    ip[24] = 0x20;
+    ip[25] = 0x01;
+    ip[39] = dst_last;
+    f->len = at + 40 + payload;
+    return at + 40;
+}
+
+static void put_tcp(frame *f, unsigned at, unsigned sport, unsigned dport,
+                    uint32_t seq, uint32_t ack, unsigned flags, unsigned win,
+                    unsigned doff)
+{
+    uint8_t *t = f->data + at;
+
+    put16(t, sport);
+    put16(t + 2, dport);
+    put32(t + 4, seq);
+    put32(t + 8, ack);
+    t[12] = (uint8_t)(doff << 4);
+    t[13] = (uint8_t)flags;
+    put16(t + 14, win);
+}
+
+static void parse_at(const frame *f, uint64_t first, unsigned gap_beat,
+                     unsigned gap, int mac_error, ard_key *key)
+{
+    uint64_t cycle[ARD_MAX_FRAME / ARD_BEAT_BYTES];
+    unsigned beats = ard_beat_count(f->len);
+    unsigned k;
+
+    for (k = 0; k < beats; k++)
+        cycle[k] = first + k + (k >= gap_beat ? gap : 0);
+    ard_parse(f->data, f->len, cycle, mac_error, 5, key);
+}
+
+static unsigned parse_class(const frame *f)
+{
+    ard_key key;
+
+    parse_at(f, 100, 99, 0, 0, &key);
+    return key.exc;
+}
+
+/* Constants against the RTL header */
+
+static void test_defines(const char *path)
+{
+    static const struct {
+        const char *name;
+        long value;
+    } names[] = {
+        {"ARD_L", ARD_L},
+        {"ARD_D", ARD_D},
+        {"ARD_PARSE_LAST", ARD_PARSE_LAST},
+        {"ARD_PARSE_WINDOW", ARD_PARSE_WINDOW},
+        {"ARD_IPV6_EXT_LIMIT", ARD_IPV6_EXT_LIMIT},
+        {"ARD_IPV6_EXT_MAX", ARD_IPV6_EXT_MAX},
+        {"ARD_CLS_LAT", ARD_CLS_LAT},
+        {"ARD_FLOW_LAT", ARD_FLOW_LAT},
+        {"ARD_TICK_CYCLES", ARD_TICK_CYCLES},
+        {"ARD_RING_DEPTH", ARD_RING_DEPTH},
+        {"ARD_KEY_FIFO_DEPTH", ARD_KEY_FIFO_DEPTH},
+        {"ARD_EXC_MAC_ERROR", ARD_EXC_MAC_ERROR},
+        {"ARD_EXC_L2_RUNT", ARD_EXC_L2_RUNT},
+        {"ARD_EXC_NON_IP", ARD_EXC_NON_IP},
+        {"ARD_EXC_IPV4_HDR", ARD_EXC_IPV4_HDR},
+        {"ARD_EXC_IPV6_HDR", ARD_EXC_IPV6_HDR},
+        {"ARD_EXC_IPV6_EXT", ARD_EXC_IPV6_EXT},
+        {"ARD_EXC_L3_TRUNC", ARD_EXC_L3_TRUNC},
+        {"ARD_EXC_L4_TRUNC", ARD_EXC_L4_TRUNC},
+        {"ARD_EXC_TCP_HDR", ARD_EXC_TCP_HDR},
+        {"ARD_EXC_LATE", ARD_EXC_LATE},
+        {"ARD_KEY_FAM_LSB", ARD_KEY_FAM_LSB},
+        {"ARD_KEY_SRC_LSB", ARD_KEY_SRC_LSB},
+        {"ARD_KEY_DST_LSB", ARD_KEY_DST_LSB},
+        {"ARD_KEY_SPORT_LSB", ARD_KEY_SPORT_LSB},
+        {"ARD_KEY_DPORT_LSB", ARD_KEY_DPORT_LSB},
+        {"ARD_KEY_PROTO_LSB", ARD_KEY_PROTO_LSB},
+        {"ARD_KEY_FRAG_LSB", ARD_KEY_FRAG_LSB},
+        {"ARD_KEY_FLAGS_LSB", ARD_KEY_FLAGS_LSB},
+        {"ARD_KEY_SEQ_LSB", ARD_KEY_SEQ_LSB},
+        {"ARD_KEY_ACK_LSB", ARD_KEY_ACK_LSB},
+        {"ARD_KEY_WIN_LSB", ARD_KEY_WIN_LSB},
+        {"ARD_KEY_WSCALE_LSB", ARD_KEY_WSCALE_LSB},
+        {"ARD_KEY_WSOK_LSB", ARD_KEY_WSOK_LSB},
+        {"ARD_KEY_PAYLEN_LSB", ARD_KEY_PAYLEN_LSB},
+        {"ARD_KEY_PSEQ_LSB", ARD_KEY_PSEQ_LSB},
+        {"ARD_KEY_W", ARD_KEY_W},
+        {"ARD_RULE_NONE", ARD_RULE_NONE},
+        {"ARD_NUM_RULES", ARD_NUM_RULES},
+        {"ARD_LBL_LEAF_W", ARD_LBL_LEAF_W},
+        {"ARD_T3_MATCH_BIT", ARD_T3_MATCH_BIT},
+        {"ARD_T3_ACT_LSB", ARD_T3_ACT_LSB},
+        {"ARD_T_BANKREG", ARD_T_BANKREG},
+        {"ARD_OVR_SLEN_LSB", ARD_OVR_SLEN_LSB},
+        {"ARD_OVR_SFAM_LSB", ARD_OVR_SFAM_LSB},
+        {"ARD_OVR_DLEN_LSB", ARD_OVR_DLEN_LSB},
+        {"ARD_OVR_DFAM_LSB", ARD_OVR_DFAM_LSB},
+        {"ARD_OVR_SPLO_LSB", ARD_OVR_SPLO_LSB},
+        {"ARD_OVR_SPHI_LSB", ARD_OVR_SPHI_LSB},
+        {"ARD_OVR_DPLO_LSB", ARD_OVR_DPLO_LSB},
+        {"ARD_OVR_DPHI_LSB", ARD_OVR_DPHI_LSB},
+        {"ARD_OVR_PROTO_LSB", ARD_OVR_PROTO_LSB},
+        {"ARD_OVR_PANY_LSB", ARD_OVR_PANY_LSB},
+        {"ARD_OVR_PRIO_LSB", ARD_OVR_PRIO_LSB},
+        {"ARD_OVR_ACT_LSB", ARD_OVR_ACT_LSB},
+        {"ARD_OVR_VALID_LSB", ARD_OVR_VALID_LSB},
+        {"ARD_CANON_W", ARD_CANON_W},
+        {"ARD_CK_LOADDR_LSB", ARD_CK_LOADDR_LSB},
+        {"ARD_CK_HIADDR_LSB", ARD_CK_HIADDR_LSB},
+        {"ARD_CK_LOPORT_LSB", ARD_CK_LOPORT_LSB},
+        {"ARD_CK_HIPORT_LSB", ARD_CK_HIPORT_LSB},
+        {"ARD_CK_PROTO_LSB", ARD_CK_PROTO_LSB},
+        {"ARD_WR_MAXEND_LSB", ARD_WR_MAXEND_LSB},
+        {"ARD_WR_MAXWIN_LSB", ARD_WR_MAXWIN_LSB},
+        {"ARD_WR_SCALE_LSB", ARD_WR_SCALE_LSB},
+        {"ARD_WR_UNKNOWN_LSB", ARD_WR_UNKNOWN_LSB},
+        {"ARD_WR_FIN_LSB", ARD_WR_FIN_LSB},
+        {"ARD_WR_FINACK_LSB", ARD_WR_FINACK_LSB},
+        {"ARD_WR_FINEND_LSB", ARD_WR_FINEND_LSB},
+        {"ARD_WR_W", ARD_WR_W},
+        {"ARD_FE_KEY_LSB", ARD_FE_KEY_LSB},
+        {"ARD_FE_STATE_LSB", ARD_FE_STATE_LSB},
+        {"ARD_FE_ORIG_LSB", ARD_FE_ORIG_LSB},
+        {"ARD_FE_HOST_LSB", ARD_FE_HOST_LSB},
+        {"ARD_FE_FMARK_LSB", ARD_FE_FMARK_LSB},
+        {"ARD_FE_RULE_LSB", ARD_FE_RULE_LSB},
+        {"ARD_FE_GEN_LSB", ARD_FE_GEN_LSB},
+        {"ARD_FE_SEEN_LSB", ARD_FE_SEEN_LSB},
+        {"ARD_FE_TMO_LSB", ARD_FE_TMO_LSB},
+        {"ARD_FE_WR0_LSB", ARD_FE_WR0_LSB},
+        {"ARD_VD_RSN_LSB", ARD_VD_RSN_LSB},
+        {"ARD_VD_RULE_LSB", ARD_VD_RULE_LSB},
+        {"ARD_VD_STATE_LSB", ARD_VD_STATE_LSB},
+        {"ARD_VD_W", ARD_VD_W},
+        {"ARD_RSN_FWD_FLOW", ARD_RSN_FWD_FLOW},
+        {"ARD_RSN_FWD_STATELESS", ARD_RSN_FWD_STATELESS},
+        {"ARD_RSN_DENY_RULE", ARD_RSN_DENY_RULE},
+        {"ARD_RSN_EXCEPTION", ARD_RSN_EXCEPTION},
+        {"ARD_RSN_NO_POLICY", ARD_RSN_NO_POLICY},
+        {"ARD_RSN_NO_ENTRY", ARD_RSN_NO_ENTRY},
+        {"ARD_RSN_OUT_OF_STATE", ARD_RSN_OUT_OF_STATE},
+        {"ARD_RSN_COLLISION", ARD_RSN_COLLISION},
+        {"ARD_RSN_OVERRUN", ARD_RSN_OVERRUN},
+        {"ARD_RSN_REVALIDATE", ARD_RSN_REVALIDATE},
+        {"ARD_RSN_DEFAULT", ARD_RSN_DEFAULT},
+        {"ARD_CS_NOT_FOUND", ARD_CS_NOT_FOUND},
+        {"ARD_CS_EXISTS", ARD_CS_EXISTS},
+        {"ARD_CS_TABLE_FULL", ARD_CS_TABLE_FULL},
+        {"ARD_CS_BUSY", ARD_CS_BUSY},
+        {"ARD_CS_BAD_CMD", ARD_CS_BAD_CMD},
+        {"ARD_CS_REFUSED", ARD_CS_REFUSED},
+        {"ARD_CMD_FLOW_INSERT", ARD_CMD_FLOW_INSERT},
+        {"ARD_CMD_CNT_CLEAR", ARD_CMD_CNT_CLEAR},
+        {"ARD_ST_ESTABLISHED", ARD_ST_ESTABLISHED},
+        {"ARD_ST_ICMP_REPLIED", ARD_ST_ICMP_REPLIED},
+        {"ARD_STAT_LOG_DROP", ARD_STAT_LOG_DROP},
+        {"ARD_STAT_REMOVE", ARD_STAT_REMOVE},
+    };
+    char line[512];
+    unsigned found = 0;
+    unsigned i;
+    FILE *file = fopen(path, "r");
+
+    printf("  defines against %s\n", path);
+    CHECK(file != NULL, "cannot open %s", path);
+    if (!file)
+        return;
+    while (fgets(line, sizeof(line), file)) {
+        char name[128];
+        char value[128];
+        long number;
+        char *end;
+
+        if (sscanf(line, " `define %127s %127s", name, value) != 2)
+            continue;
+        for (i = 0; i < sizeof(names) / sizeof(names[0]); i++) {
+            if (strcmp(names[i].name, name) != 0)
+                continue;
+
+            /* Values are plain numbers or sized constants like 4'd9 */
+            if (strchr(value, '\''))
+                number = strtol(strchr(value, '\'') + 2, &end, 10);
+            else
+                number = strtol(value, &end, 10);
+            CHECK(*end == '\0', "%s: cannot read value %s", name, value);
+            CHECK(number == names[i].value, "%s is %ld in the RTL header, %ld "
+                                            "in ard_const.h",
+                  name, number, names[i].value);
+            found++;
+        }
+    }
+    fclose(file);
+    CHECK_EQ(found, sizeof(names) / sizeof(names[0]), "defines found");
+}
+
+/* Register offsets of the backend against the register header */
+
+static void test_regmap(void)
+{
+    printf("  register offsets against the register header\n");
+    CHECK_EQ(RM_STATUS, ARD_REG_STATUS, "STATUS");
+    CHECK_EQ(RM_CTRL, ARD_REG_CTRL, "CTRL");
+    CHECK_EQ(RM_IRQ_STATUS, ARD_REG_IRQ_STATUS, "IRQ_STATUS");
+    CHECK_EQ(RM_TIMEOUT, ARD_REG_TIMEOUT(0), "TIMEOUT");
+    CHECK_EQ(RM_TBL_SEL, ARD_REG_TBL_SEL, "TBL_SEL");
+    CHECK_EQ(RM_TBL_ADDR, ARD_REG_TBL_ADDR, "TBL_ADDR");
+    CHECK_EQ(RM_TBL_COUNT, ARD_REG_TBL_COUNT, "TBL_COUNT");
+    CHECK_EQ(RM_TBL_CMD, ARD_REG_TBL_CMD, "TBL_CMD");
+    CHECK_EQ(RM_TBL_DATA, ARD_REG_TBL_DATA(0), "TBL_DATA");
+    CHECK_EQ(RM_OVL_DATA, ARD_REG_OVL_DATA(0), "OVL_DATA");
+    CHECK_EQ(RM_OVL_CMD, ARD_REG_OVL_CMD, "OVL_CMD");
+    CHECK_EQ(RM_CMD_DATA, ARD_REG_CMD_DATA(0), "CMD_DATA");
+    CHECK_EQ(RM_CMD_PUSH, ARD_REG_CMD_PUSH, "CMD_PUSH");
+    CHECK_EQ(RM_CPL_COUNT, ARD_REG_CPL_COUNT, "CPL_COUNT");
+    CHECK_EQ(RM_CPL_POP, ARD_REG_CPL_POP, "CPL_POP");
+    CHECK_EQ(RM_CPL_DATA, ARD_REG_CPL_DATA(0), "CPL_DATA");
+    CHECK_EQ(RM_CNT_RULE, ARD_REG_CNT_RULE, "CNT_RULE");
+    CHECK_EQ(RM_CNT_PKT_LO, ARD_REG_CNT_PKT_LO, "CNT_PKT_LO");
+    CHECK_EQ(RM_CNT_BYTE_HI, ARD_REG_CNT_BYTE_HI, "CNT_BYTE_HI");
+    CHECK_EQ(RM_STAT, ARD_REG_STAT(0), "STAT");
+    CHECK_EQ(RM_ST_ACTIVE_EPOCH, ARD_STATUS_ACTIVE_EPOCH, "ACTIVE_EPOCH bit");
+    CHECK_EQ(RM_ST_TBL_BUSY, ARD_STATUS_TBL_BUSY, "TBL_BUSY bit");
+    CHECK_EQ(RM_CMD_WORDS, ARD_CMD_DATA_WORDS, "CMD_DATA words");
+    CHECK_EQ(RM_CPL_WORDS, ARD_CPL_DATA_WORDS, "CPL_DATA words");
+}
+
+/* Hashes */
+
+static void test_crc(void)
+{
+    const uint8_t *text = (const uint8_t *)"123456789";
+
+    printf("  CRC-32 and CRC-32C check values\n");
+    CHECK_EQ(ard_crc32(text, 9), 0xcbf43926u, "CRC-32 of 123456789");
+    CHECK_EQ(ard_crc32c(text, 9), 0xe3069283u, "CRC-32C of 123456789");
+}
+
+/* Parser */
+
+static void test_parser(void)
+{
+    frame f;
+    ard_key key;
+    unsigned at;
+    unsigned l4;
+
+    printf("  parser\n");
+
+    /* TCP SYN with options over two tags */
+    at = put_eth(&f, 2, 0x0800);
+    l4 = put_ipv4(&f, at, 6, ARD_PROTO_TCP, 32, 0x0a000001, 0xc0a80102, 0);
+    put_tcp(&f, l4, 1234, 80, 0xfffffff0u, 7, 0x02, 5000, 8);
+    f.data[l4 + 20] = 1;
+    f.data[l4 + 21] = 3;
+    f.data[l4 + 22] = 3;
+    f.data[l4 + 23] = 20;
+    f.data[l4 + 24] = 2;
+    f.data[l4 + 25] = 4;
+    f.data[l4 + 26] = 0x05;
+    f.data[l4 + 27] = 0xb4;
+    parse_at(&f, 10, 99, 0, 0, &key);
+    CHECK_EQ(key.exc, 0, "tcp exc");
+    CHECK_EQ(key.src[0], 10, "tcp src byte");
+    CHECK_EQ(key.dst[3], 2, "tcp dst byte");
+    CHECK_EQ(key.sport, 1234, "tcp sport");
+    CHECK_EQ(key.seq, 0xfffffff0u, "tcp seq");
+    CHECK_EQ(key.flags, 2, "tcp flags");
+    CHECK_EQ(key.wsok, 1, "wsok");
+    CHECK_EQ(key.wscale, 14, "wscale capped");
+    CHECK_EQ(key.paylen, 0, "paylen");
+    CHECK_EQ(key.pseq, 5, "pseq");
+
+    /* Pack and unpack */
+    {
+        uint32_t vec[ARD_KEY_WORDS];
+        ard_key back;
+        char text[ARD_KEY_HEX + 1];
+
+        ard_key_pack(&key, vec);
+        ard_key_unpack(vec, &back);
+        CHECK(memcmp(&back, &key, sizeof(key)) == 0, "key pack round trip");
+        CHECK_EQ(ard_bits_get(vec, ARD_KEY_SRC_LSB + 120, 8), 10,
+                 "SRC[127:120] is the first address byte");
+        ard_key_hex(&key, text);
+        CHECK_EQ(strlen(text), 105, "key hex digits");
+    }
+
+    /* Kind 3 of length 4, and an option running past the header */
+    f.data[l4 + 22] = 4;
+    CHECK_EQ(parse_class(&f), ARD_EXC_TCP_HDR, "window scale length 4");
+    f.data[l4 + 22] = 3;
+    f.data[l4 + 25] = 9;
+    CHECK_EQ(parse_class(&f), ARD_EXC_TCP_HDR, "option past header");
+    f.data[l4 + 25] = 4;
+    f.data[l4 + 12] = 4 << 4;
+    CHECK_EQ(parse_class(&f), ARD_EXC_TCP_HDR, "data offset 4");
+
+    /* Third tag, runt, non-IP */
+    at = put_eth(&f, 2, 0x8100);
+    f.len = 60;
+    CHECK_EQ(parse_class(&f), ARD_EXC_NON_IP, "third tag");
+    put_eth(&f, 1, 0x0800);
+    f.len = 17;
+    CHECK_EQ(parse_class(&f), ARD_EXC_L2_RUNT, "runt inside tag");
+    put_eth(&f, 0, 0x0806);
+    f.len = 60;
+    CHECK_EQ(parse_class(&f), ARD_EXC_NON_IP, "ARP");
+
+    /* IPv4 faults */
+    at = put_eth(&f, 0, 0x0800);
+    l4 = put_ipv4(&f, at, 5, ARD_PROTO_UDP, 8, 1, 2, 0);
+    put16(f.data + l4, 53);
+    put16(f.data + l4 + 2, 5353);
+    CHECK_EQ(parse_class(&f), 0, "udp ok");
+    f.len += 20;
+    CHECK_EQ(parse_class(&f), 0, "padding is fine");
+    f.len -= 21;
+    CHECK_EQ(parse_class(&f), ARD_EXC_L3_TRUNC, "total length past frame");
+    f.len += 1;
+    f.data[at] = 0x44;
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV4_HDR, "IHL 4");
+    f.data[at] = 0x45;
+    put16(f.data + at + 2, 19);
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV4_HDR, "total below IHL");
+    put16(f.data + at + 2, 24);
+    CHECK_EQ(parse_class(&f), ARD_EXC_L4_TRUNC, "udp in 4 bytes");
+
+    /* Non-first fragment: no ports */
+    l4 = put_ipv4(&f, at, 5, ARD_PROTO_TCP, 40, 1, 2, 0x2000 | 10);
+    put_tcp(&f, l4, 1, 2, 3, 4, 0x12, 5, 5);
+    parse_at(&f, 10, 99, 0, 0, &key);
+    CHECK_EQ(key.exc, 0, "fragment exc");
+    CHECK_EQ(key.frag, 1, "fragment bit");
+    CHECK_EQ(key.sport | key.dport | key.flags, 0, "fragment ports");
+    CHECK_EQ(key.paylen, 40, "fragment paylen");
+
+    /* IPv6 with extension headers */
+    at = put_eth(&f, 0, 0x86dd);
+    l4 = put_ipv6(&f, at, 0, 8 + 16 + 8 + 20, 1, 2);
+    f.data[l4] = 60;
+    f.data[l4 + 1] = 0;
+    f.data[l4 + 8] = 44;
+    f.data[l4 + 9] = 1;
+    f.data[l4 + 24] = ARD_PROTO_TCP;
+    put_tcp(&f, l4 + 32, 7, 8, 9, 10, 0x10, 11, 5);
+    parse_at(&f, 10, 99, 0, 0, &key);
+    CHECK_EQ(key.exc, 0, "ipv6 ext exc");
+    CHECK_EQ(key.fam, 1, "ipv6 fam");
+    CHECK_EQ(key.proto, ARD_PROTO_TCP, "ipv6 proto");
+    CHECK_EQ(key.dport, 8, "ipv6 dport");
+    CHECK_EQ(key.src[15], 1, "ipv6 src last byte");
+    put16(f.data + l4 + 26, 1 << 3);
+    parse_at(&f, 10, 99, 0, 0, &key);
+    CHECK_EQ(key.frag, 1, "ipv6 fragment");
+    CHECK_EQ(key.proto, ARD_PROTO_TCP, "ipv6 fragment proto");
+    CHECK_EQ(key.paylen, 20, "ipv6 fragment paylen");
+    put16(f.data + l4 + 26, 0);
+
+    /* Five extension headers, and one ending past byte 192 */
+    l4 = put_ipv6(&f, at, 0, 5 * 8 + 8, 1, 2);
+    {
+        unsigned i;
+
+        for (i = 0; i < 5; i++) {
+            f.data[l4 + 8 * i] = i < 4 ? 60 : ARD_PROTO_UDP;
+            f.data[l4 + 8 * i + 1] = 0;
+        }
+    }
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV6_EXT, "fifth extension header");
+    l4 = put_ipv6(&f, at, 43, 160, 1, 2);
+    f.data[l4] = ARD_PROTO_UDP;
+    f.data[l4 + 1] = 17;
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV6_EXT, "extension past byte 192");
+    f.data[l4 + 1] = 16;
+    CHECK_EQ(parse_class(&f), 0, "extension ending at byte 190");
+    put16(f.data + at + 4, 0);
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV6_HDR, "payload length 0");
+
+    /* ICMP echo and ICMPv6 */
+    at = put_eth(&f, 0, 0x0800);
+    l4 = put_ipv4(&f, at, 5, ARD_PROTO_ICMP, 16, 1, 2, 0);
+    f.data[l4] = 8;
+    put16(f.data + l4 + 4, 0x4455);
+    parse_at(&f, 10, 99, 0, 0, &key);
+    CHECK_EQ(key.sport, 0x4455, "echo identifier");
+    CHECK_EQ(key.dport, 0x0800, "echo type");
+    CHECK_EQ(key.paylen, 8, "echo paylen");
+    f.data[l4] = 3;
+    parse_at(&f, 10, 99, 0, 0, &key);
+    CHECK_EQ(key.sport, 0, "unreachable sport");
+    CHECK_EQ(key.paylen, 12, "unreachable paylen");
+    at = put_eth(&f, 0, 0x86dd);
+    l4 = put_ipv6(&f, at, ARD_PROTO_ICMPV6, 6, 1, 2);
+    f.data[l4] = 128;
+    CHECK_EQ(parse_class(&f), ARD_EXC_L4_TRUNC, "icmpv6 echo in 6 bytes");
+
+    /* LATE and MAC error timing: IPv4 with 40 bytes of options and TCP
+     * options put the TCP header end in beat 1 */
+    at = put_eth(&f, 0, 0x0800);
+    l4 = put_ipv4(&f, at, 15, ARD_PROTO_TCP, 40, 1, 2, 0);
+    put_tcp(&f, l4, 1, 2, 3, 4, 0x10, 5, 10);
+    memset(f.data + f.len, 0, 200);
+    f.len += 200;
+    parse_at(&f, 10, 1, 5, 0, &key);
+    CHECK_EQ(key.exc, 0, "beat 1 at f+6 is in time");
+    parse_at(&f, 10, 1, 6, 0, &key);
+    CHECK_EQ(key.exc, ARD_EXC_LATE, "beat 1 at f+7 is late");
+    parse_at(&f, 10, 2, 50, 1, &key);
+    CHECK_EQ(key.exc, 0, "MAC error after f+15 is not seen");
+    f.len = 190;
+    parse_at(&f, 10, 2, 12, 1, &key);
+    CHECK_EQ(key.exc, ARD_EXC_MAC_ERROR, "MAC error at f+14");
+    CHECK_EQ(key.pseq, 5, "exception key keeps PSEQ");
+    parse_at(&f, 10, 2, 13, 1, &key);
+    CHECK_EQ(key.exc, ARD_EXC_MAC_ERROR, "MAC error at f+15");
+    parse_at(&f, 10, 2, 14, 1, &key);
+    CHECK_EQ(key.exc, 0, "MAC error at f+16");
+}
+
+/* Classification: compiled tables against the linear search */
+
+static void random_prefix(ard_rand *rand, ard_prefix *p, const uint8_t *bases)
+{
+    unsigned pick = ard_rand_below(rand, 10);
+    unsigned i;
+
+    memset(p, 0, sizeof(*p));
+    p->fam = ard_rand_below(rand, 4) == 0;
+    memcpy(p->addr, bases + 16 * ard_rand_below(rand, 4), 16);
+    if (!p->fam)
+        memset(p->addr + 4, 0, 12);
+    for (i = ard_rand_below(rand, p->fam ? 16 : 4); i < (p->fam ? 16u : 4u);
+         i++)
+        p->addr[i] = (uint8_t)ard_rand_next(rand);
+    if (pick == 0)
+        p->len = 0;
+    else if (pick == 1)
+        p->len = 1;
+    else
+        p->len = 1 + ard_rand_below(rand, p->fam ? 129 : 33);
+}
+
+/* Port ranges come from small pools, as in real rule sets, so the class
+ * products stay inside the tables */
+typedef struct range {
+    uint16_t lo;
+    uint16_t hi;
+} range;
+
+static range random_range(ard_rand *rand)
+{
+    unsigned pick = ard_rand_below(rand, 4);
+    static const uint16_t common[] = {22, 53, 80, 443, 1024, 8080};
+    range r;
+
+    if (pick == 0) {
+        r.lo = 0;
+        r.hi = 0xffff;
+    } else if (pick == 1) {
+        r.lo = r.hi = common[ard_rand_below(rand, 6)];
+    } else {
+        uint16_t a = (uint16_t)ard_rand_below(rand, 65536);
+        uint16_t b = (uint16_t)(a + ard_rand_below(rand, 4000));
+
+        r.lo = a < b ? a : b;
+        r.hi = a < b ? b : a;
+    }
+    return r;
+}
+
+/* Rules combine a source, a destination and a service (ports and
+ * protocol) from pools, as real rule sets do, so that the class products
+ * fit the phase tables */
+static void random_rules(ard_rand *rand, ard_rule *rules, unsigned count,
+                         const uint8_t *bases, unsigned src_pool,
+                         unsigned dst_pool, unsigned service_pool)
+{
+    ard_prefix *src = malloc(src_pool * sizeof(*src));
+    ard_prefix *dst = malloc(dst_pool * sizeof(*dst));
+    ard_rule *service = malloc(service_pool * sizeof(*service));
+    unsigned i;
+
+    for (i = 0; i < src_pool; i++)
+        random_prefix(rand, &src[i], bases);
+    for (i = 0; i < dst_pool; i++)
+        random_prefix(rand, &dst[i], bases);
+    for (i = 0; i < service_pool; i++) {
+        range sport = ard_rand_below(rand, 3) ? (range){0, 0xffff}
+                                              : random_range(rand);
+        range dport = random_range(rand);
+
+        memset(&service[i], 0, sizeof(service[i]));
+        service[i].sport_lo = sport.lo;
+        service[i].sport_hi = sport.hi;
+        service[i].dport_lo = dport.lo;
+        service[i].dport_hi = dport.hi;
+        service[i].proto_any = ard_rand_below(rand, 4) == 0;
+        service[i].proto =
+            (unsigned[]){6, 17, 1, 58, 47}[ard_rand_below(rand, 5)];
+    }
+    for (i = 0; i < count; i++) {
+        ard_rule *r = &rules[i];
+
+        *r = service[ard_rand_below(rand, service_pool)];
+        r->src = src[ard_rand_below(rand, src_pool)];
+        r->dst = dst[ard_rand_below(rand, dst_pool)];
+        r->action = ard_rand_below(rand, 4);
+    }
+    free(src);
+    free(dst);
+    free(service);
+}
+
+/* A key that hits near the fields of a random rule */
+static void random_key(ard_rand *rand, const ard_rule *rules, unsigned count,
+                       ard_key *key)
+{
+    const ard_rule *r = &rules[ard_rand_below(rand, count)];
+    ard_line first;
+    ard_line last;
+    unsigned i;
+
+    memset(key, 0, sizeof(*key));
+    key->fam = ard_rand_below(rand, 8) == 0 ? ard_rand_below(rand, 2)
+                                            : r->src.fam;
+    ard_prefix_range(&r->src, &first, &last);
+    memcpy(key->src, r->src.addr, 16);
+    memcpy(key->dst, r->dst.addr, 16);
+    for (i = ard_rand_below(rand, 17); i < 16; i++) {
+        key->src[i] = (uint8_t)ard_rand_next(rand);
+        key->dst[i] = (uint8_t)ard_rand_next(rand);
+    }
+    if (!key->fam) {
+        memset(key->src + 4, 0, 12);
+        memset(key->dst + 4, 0, 12);
+    }
+    key->sport = (uint16_t)(ard_rand_below(rand, 2) ? r->sport_lo
+                                                    : ard_rand_below(rand, 65536));
+    key->dport = (uint16_t)(ard_rand_below(rand, 2) ? r->dport_hi
+                                                    : ard_rand_below(rand, 65536));
+    key->proto = (uint8_t)(ard_rand_below(rand, 4) ? r->proto
+                                                   : ard_rand_below(rand, 256));
+    key->flags = (uint8_t)ard_rand_next(rand);
+    if (ard_rand_below(rand, 10) == 0) {
+        key->frag = 1;
+        key->sport = 0;
+        key->dport = 0;
+        key->flags = 0;
+    }
+}
+
+static void test_compiler(void)
+{
+    static const unsigned sizes[][4] = {
+        {0, 1, 1, 1},         {1, 1, 1, 1},        {20, 8, 8, 6},
+        {300, 60, 40, 12},    {1000, 150, 40, 4}, {4096, 2048, 16, 4},
+        {4096, 16, 2048, 4}, {4096, 100, 100, 6}};
+    uint8_t bases[64];
+    unsigned s;
+    ard_rand rand;
+
+    printf("  table compiler against the linear search\n");
+    ard_rand_seed(&rand, 0x5eed);
+    for (s = 0; s < sizeof(bases); s++)
+        bases[s] = (uint8_t)ard_rand_next(&rand);
+
+    for (s = 0; s < sizeof(sizes) / sizeof(sizes[0]); s++) {
+        unsigned count = sizes[s][0];
+        ard_rule *rules = calloc(count + 1, sizeof(*rules));
+        ard_tables tables;
+        char reason[256];
+        unsigned k;
+        unsigned matched = 0;
+        unsigned bad = 0;
+
+        random_rules(&rand, rules, count, bases, sizes[s][1], sizes[s][2],
+                     sizes[s][3]);
+        if (ard_compile(rules, count, &tables, reason, sizeof(reason))) {
+            printf("    %u rules: rejected: %s\n", count, reason);
+            fail("rule set of %u rejected: %s", count, reason);
+            free(rules);
+            continue;
+        }
+        for (k = 0; k < 20000; k++) {
+            ard_key key;
+            ard_match want;
+            ard_match got;
+
+            if (count)
+                random_key(&rand, rules, count, &key);
+            else
+                memset(&key, 0, sizeof(key));
+            want = ard_classify_linear(rules, count, NULL, 0, &key);
+            got = ard_tables_classify(&tables, &key);
+            matched += want.match;
+            if (want.match != got.match || want.rule != got.rule ||
+                (want.match && want.action != got.action)) {
+                if (bad++ < 3)
+                    fail("%u rules, key %u: linear rule %u match %u, tables "
+                         "rule %u match %u",
+                         count, k, want.rule, want.match, got.rule,
+                         got.match);
+            }
+            checks++;
+        }
+        printf("    %u rules: %u src and %u dst labels, T1 %u, T2 %u "
+               "classes, 20000 keys, %u matched, %u differ\n",
+               count, tables.src_labels, tables.dst_labels,
+               tables.t1_classes, tables.t2_classes, matched, bad);
+        ard_tables_free(&tables);
+        free(rules);
+    }
+
+    /* Rejections */
+    {
+        ard_rule *rules = calloc(2049, sizeof(*rules));
+        ard_tables tables;
+        char reason[256] = "";
+        unsigned i;
+
+        for (i = 0; i < 2049; i++) {
+            rules[i].src.len = 33;
+            rules[i].src.addr[0] = 10;
+            rules[i].src.addr[2] = (uint8_t)(i >> 8);
+            rules[i].src.addr[3] = (uint8_t)i;
+            rules[i].sport_hi = rules[i].dport_hi = 0xffff;
+            rules[i].proto_any = 1;
+        }
+        CHECK(ard_compile(rules, 2049, &tables, reason, sizeof(reason)) != 0,
+              "2,049 source prefixes accepted");
+        printf("    2,049 source prefixes: %s\n", reason);
+        CHECK(ard_compile(rules, 2048, &tables, reason, sizeof(reason)) == 0,
+              "2,048 source prefixes rejected: %s", reason);
+        ard_tables_free(&tables);
+
+        /* 512 x 512 labels exceed T2 */
+        for (i = 0; i < 1024; i++) {
+            memset(&rules[i], 0, sizeof(rules[i]));
+            rules[i].src.len = 33;
+            rules[i].src.addr[3] = (uint8_t)(i % 512);
+            rules[i].src.addr[2] = (uint8_t)((i % 512) >> 8);
+            rules[i].dst.len = 33;
+            rules[i].dst.addr[3] = (uint8_t)(i / 2);
+            rules[i].dst.addr[2] = (uint8_t)((i / 2) >> 8);
+            rules[i].sport_hi = rules[i].dport_hi = 0xffff;
+            rules[i].proto_any = 1;
+        }
+        CHECK(ard_compile(rules, 1024, &tables, reason, sizeof(reason)) != 0,
+              "T2 product over 131,072 accepted");
+        printf("    512 x 512 labels: %s\n", reason);
+        free(rules);
+    }
+}
+
+/* Overlay merge order: overlay rule of priority p sits just before RFC
+ * rule p, equal priorities go by slot */
+static void test_overlay_order(void)
+{
+    ard_rule rules[10];
+    ard_ovl_rule overlay[8];
+    ard_key key;
+    ard_match got;
+    unsigned i;
+
+    printf("  overlay merge order\n");
+    memset(rules, 0, sizeof(rules));
+    memset(overlay, 0, sizeof(overlay));
+    memset(&key, 0, sizeof(key));
+    key.proto = ARD_PROTO_TCP;
+    key.dport = 9000;
+    for (i = 0; i < 10; i++) {
+        rules[i].sport_hi = 0xffff;
+        rules[i].dport_lo = rules[i].dport_hi = (uint16_t)(i < 5 ? 1 : 9000);
+        rules[i].proto_any = 1;
+        rules[i].action = ARD_ACT_ALLOW;
+    }
+    for (i = 0; i < 8; i++) {
+        overlay[i].rule = rules[9];
+        overlay[i].rule.action = ARD_ACT_DENY;
+        overlay[i].prio = 200;
+    }
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.rule, 5, "no valid overlay rule");
+    overlay[3].valid = 1;
+    overlay[6].valid = 1;
+    overlay[6].prio = 5;
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.rule, 4096 + 6, "priority 5 beats RFC rule 5");
+    overlay[6].prio = 6;
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.rule, 5, "priority 6 loses to RFC rule 5");
+    overlay[3].prio = 6;
+    overlay[6].prio = 5;
+    overlay[2] = overlay[6];
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.rule, 4096 + 2, "equal priority goes by slot");
+    key.dport = 7;
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.match, 0, "nothing matches port 7");
+    overlay[7] = overlay[6];
+    overlay[7].rule.dport_lo = 0;
+    overlay[7].rule.dport_hi = 0xffff;
+    overlay[7].prio = 4095;
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.rule, 4096 + 7, "overlay alone wins");
+    key.frag = 1;
+    key.dport = 0;
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.rule, 4096 + 7, "full-range overlay rule matches a fragment");
+    overlay[7].rule.sport_lo = 1;
+    got = ard_classify_linear(rules, 10, overlay, 8, &key);
+    CHECK_EQ(got.match, 0, "partial range never matches a fragment");
+}
+
+/* Window checks and the TCP state machine */
+
+static ard_tcp_seg seg_of(uint32_t seq, uint32_t ack, unsigned flags,
+                          unsigned win, unsigned paylen)
+{
+    ard_tcp_seg seg;
+
+    memset(&seg, 0, sizeof(seg));
+    seg.seq = seq;
+    seg.ack = ack;
+    seg.flags = flags;
+    seg.win = (uint16_t)win;
+    seg.paylen = (uint16_t)paylen;
+    return seg;
+}
+
+#define F_FIN 0x01
+#define F_SYN 0x02
+#define F_RST 0x04
+#define F_ACK 0x10
+
+static void test_window(void)
+{
+    static const uint32_t timeouts[ARD_NUM_TIMEOUTS] = {1, 2, 3, 4, 5,
+                                                        6, 7, 8, 9};
+    ard_flow_entry e;
+    ard_tcp_seg seg;
+    const uint32_t client = 0xfffffff0u;
+    const uint32_t server = 0x7ffffffau;
+
+    printf("  TCP window checks and state machine\n");
+
+    /* Entry from the client's SYN, the client on side 1 */
+    memset(&e, 0, sizeof(e));
+    e.valid = 1;
+    e.state = ARD_ST_SYN_SENT;
+    e.orig = 1;
+    e.wr[1].end = client + 1;
+    e.wr[1].maxwin = 1000;
+    e.wr[1].maxend = client + 1 + 1000;
+    e.wr[0].unknown = 1;
+
+    /* SYN+ACK with a wrong ack is rejected, the right one moves on */
+    seg = seg_of(server, client + 2, F_SYN | F_ACK, 4000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_REJECT, "SYN+ACK with a wrong ack");
+    seg = seg_of(server, client + 1, F_SYN | F_ACK, 4000, 0);
+    seg.wsok = 1;
+    seg.wscale = 2;
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "SYN+ACK");
+    CHECK_EQ(e.state, ARD_ST_SYN_RECV, "SYN_RECV");
+    CHECK_EQ(e.tmo, 2, "SYN_RECV timeout");
+    CHECK_EQ(e.wr[0].scale, 2, "responder scale");
+    CHECK_EQ(e.wr[1].maxend, client + 1 + 4000, "client MAXEND from ack");
+
+    /* Handshake ACK crosses zero in the client's sequence space */
+    seg = seg_of(client + 1, server + 1, F_ACK, 1000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "handshake ACK");
+    CHECK_EQ(e.state, ARD_ST_ESTABLISHED, "ESTABLISHED");
+
+    /* Data past the wrap */
+    seg = seg_of(client + 1, server + 1, F_ACK, 1000, 100);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "data across the wrap");
+    CHECK_EQ(e.wr[1].end, client + 101, "END after the wrap");
+    CHECK_EQ(ard_tcp_checks(&e.wr[1], &e.wr[0], &seg), 15, "all checks pass");
+
+    /* C1: sequence beyond the receiver's window */
+    seg = seg_of(client + 101 + 5000, server + 1, F_ACK, 1000, 10);
+    CHECK_EQ(ard_tcp_checks(&e.wr[1], &e.wr[0], &seg) & 1, 0, "C1 fails");
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_REJECT, "out of window");
+
+    /* C3: ack of data the server never sent */
+    seg = seg_of(client + 101, server + 10, F_ACK, 1000, 0);
+    CHECK_EQ(ard_tcp_checks(&e.wr[1], &e.wr[0], &seg) & 4, 0, "C3 fails");
+
+    /* C2: old data far below the window */
+    seg = seg_of(client - 100000, server + 1, F_ACK, 1000, 10);
+    CHECK_EQ(ard_tcp_checks(&e.wr[1], &e.wr[0], &seg) & 2, 0, "C2 fails");
+
+    /* RST out of window rejected, FIN exchange closes */
+    seg = seg_of(client + 101 + 100000, 0, F_RST, 0, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_REJECT, "RST out of window");
+    seg = seg_of(client + 101, server + 1, F_FIN | F_ACK, 1000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "client FIN");
+    CHECK_EQ(e.state, ARD_ST_CLOSING, "CLOSING");
+    seg = seg_of(server + 1, client + 102, F_FIN | F_ACK, 4000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "server FIN+ACK");
+    CHECK_EQ(e.state, ARD_ST_CLOSING, "still CLOSING");
+    seg = seg_of(client + 102, server + 2, F_ACK, 1000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "last ACK");
+    CHECK_EQ(e.state, ARD_ST_CLOSED, "CLOSED");
+    CHECK_EQ(e.tmo, 5, "CLOSED timeout");
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "final ACK again in CLOSED");
+    seg = seg_of(12345, 0, F_SYN, 1000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_REJECT, "lone SYN in CLOSED under CHECK");
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_RESTART, "lone SYN in CLOSED under CREATE");
+
+    /* Host-inserted ESTABLISHED entry: first packets fill, then RST */
+    memset(&e, 0, sizeof(e));
+    e.valid = 1;
+    e.state = ARD_ST_ESTABLISHED;
+    e.host = 1;
+    e.wr[0].unknown = e.wr[1].unknown = 1;
+    e.wr[0].scale = e.wr[1].scale = 14;
+    seg = seg_of(0x80000000u, 0x12345678u, F_ACK, 2, 50);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_ACCEPT, "fill from side 0");
+    CHECK_EQ(e.wr[0].maxwin, 2u << 14, "scaled window with SCALE 14");
+    CHECK_EQ(e.wr[0].scale, 14, "fill keeps SCALE");
+    CHECK_EQ(e.wr[1].maxend, 0x12345678u + (2u << 14), "R.MAXEND while unknown");
+    seg = seg_of(0x80000000u + 50 + 1000000, 0x12345678u, F_RST, 0, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_REJECT, "RST past MAXEND");
+    seg = seg_of(0x80000000u + 50, 0, F_RST, 0, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_REMOVE, "RST in window");
+}
+
+/* Whole-model scenarios */
+
+static unsigned frame_tcp(frame *f, uint32_t src, uint32_t dst,
+                          unsigned sport, unsigned dport, uint32_t seq,
+                          uint32_t ack, unsigned flags, unsigned paylen)
+{
+    unsigned at = put_eth(f, 0, 0x0800);
+    unsigned l4 = put_ipv4(f, at, 5, ARD_PROTO_TCP, 20 + paylen, src, dst, 0);
+
+    put_tcp(f, l4, sport, dport, seq, ack, flags, 8000, 5);
+    if (f->len < 60)
+        f->len = 60;
+    return f->len;
+}
+
+static int64_t submit(ard_model *m, unsigned port, const frame *f,
+                      uint64_t first)
+{
+    uint64_t cycle[ARD_MAX_FRAME / ARD_BEAT_BYTES];
+    unsigned beats = ard_beat_count(f->len);
+    unsigned k;
+
+    for (k = 0; k < beats; k++)
+        cycle[k] = first + k;
+    return ard_model_packet(m, port, f->data, f->len, cycle, 0, NULL);
+}
+
+static ard_pkt_result outcome(ard_model *m, unsigned port, int64_t index)
+{
+    ard_pkt_result r;
+
+    memset(&r, 0, sizeof(r));
+    ard_model_advance(m, ard_model_time(m) + 200);
+    CHECK(index >= 0, "packet refused by the model");
+    CHECK(ard_model_result_index(m, port, (uint64_t)index, &r) == 0,
+          "no verdict for packet %lld", (long long)index);
+    return r;
+}
+
+static void test_model(void)
+{
+    ard_model *m = ard_model_new(NULL);
+    ard_dev *dev = ard_dev_model(m);
+    ard_rule rules[3];
+    ard_tables tables;
+    ard_pkt_result r;
+    ard_flow_rsp rsp;
+    ard_flow_key key;
+    frame f;
+    char reason[128];
+    uint64_t t;
+    uint64_t packets;
+    uint64_t bytes;
+    ard_log_record record;
+    const uint32_t client = 0x0a000002u;
+    const uint32_t server = 0x0a000001u;
+
+    printf("  model scenarios\n");
+
+    /* Rule 0 denies port 23, rule 1 creates TCP to port 80, rule 2 checks
+     * everything else */
+    memset(rules, 0, sizeof(rules));
+    rules[0].sport_hi = 0xffff;
+    rules[0].dport_lo = rules[0].dport_hi = 23;
+    rules[0].proto_any = 1;
+    rules[0].action = ARD_ACT_DENY;
+    rules[1].sport_hi = 0xffff;
+    rules[1].dport_lo = rules[1].dport_hi = 80;
+    rules[1].proto = ARD_PROTO_TCP;
+    rules[1].action = ARD_ACT_CREATE;
+    rules[2].sport_hi = rules[2].dport_hi = 0xffff;
+    rules[2].proto_any = 1;
+    rules[2].action = ARD_ACT_CHECK;
+    CHECK(ard_compile(rules, 3, &tables, reason, sizeof(reason)) == 0,
+          "compile: %s", reason);
+
+    /* Before any commit: no policy */
+    frame_tcp(&f, client, server, 40000, 80, 1000, 0, F_SYN, 0);
+    r = outcome(m, 0, submit(m, 0, &f, 10));
+    CHECK_EQ(r.reason, ARD_RSN_NO_POLICY, "no policy reason");
+    CHECK_EQ(r.fwd, 0, "no policy drops");
+    CHECK_EQ(ard_model_log_count(m, 0), 1, "log record of the drop");
+    CHECK(ard_model_log_pop(m, 0, &record) == 1, "log pop");
+    CHECK_EQ(record.beats, 2, "one-beat packet gives a two-beat record");
+    CHECK_EQ(record.data[0][4] & 1, 0, "record port");
+
+    /* Load and commit */
+    CHECK_EQ(ard_load_rules(dev, ARD_SHADOW, rules, 3, &tables), 0, "load");
+    CHECK_EQ(ard_commit(dev, 0), ARD_CS_DONE, "commit");
+    CHECK(ard_model_time(m) >= ARD_NUM_RULES, "commit waited for INIT_DONE");
+    CHECK_EQ(ard_tbl_write(dev, ARD_ACTIVE, ARD_T_PH1, 0, tables.table[11].data),
+             ARD_E_REFUSED, "write to the active bank");
+
+    /* SYN from port 0, SYN+ACK from port 1 in the next slot, then ACK */
+    t = ard_model_time(m) + 30;
+    frame_tcp(&f, client, server, 40000, 80, 1000, 0, F_SYN, 0);
+    {
+        int64_t syn = submit(m, 0, &f, t);
+        int64_t syn_ack;
+
+        frame_tcp(&f, server, client, 80, 40000, 5000, 1001, F_SYN | F_ACK, 0);
+        syn_ack = submit(m, 1, &f, t);
+        r = outcome(m, 0, syn);
+        CHECK_EQ(r.reason, ARD_RSN_FWD_FLOW, "SYN creates");
+        CHECK_EQ(r.state, ARD_ST_SYN_SENT, "SYN_SENT");
+        CHECK_EQ(r.rule, 1, "SYN rule");
+        CHECK(r.inserted, "SYN inserted");
+        r = outcome(m, 1, syn_ack);
+        CHECK_EQ(r.slot % 3, 1, "port 1 slot");
+        CHECK_EQ(r.reason, ARD_RSN_FWD_FLOW, "SYN+ACK forwarded");
+        CHECK_EQ(r.state, ARD_ST_SYN_RECV, "SYN_RECV after the adjacent slot");
+        CHECK_EQ(r.rule, 2, "SYN+ACK matches the check rule");
+    }
+    t = ard_model_time(m) + 10;
+    frame_tcp(&f, client, server, 40000, 80, 1001, 5001, F_ACK, 0);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.state, ARD_ST_ESTABLISHED, "ESTABLISHED");
+
+    /* Denied telnet, unknown flow under CHECK */
+    t = ard_model_time(m) + 10;
+    frame_tcp(&f, client, server, 40001, 23, 1, 0, F_SYN, 0);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_DENY_RULE, "deny rule");
+    t = ard_model_time(m) + 10;
+    frame_tcp(&f, client, server, 40002, 443, 1, 0, F_ACK, 0);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_NO_ENTRY, "no entry");
+
+    /* Host query of the flow from either side */
+    memset(&key, 0, sizeof(key));
+    key.src[0] = 10;
+    key.src[3] = 2;
+    key.dst[0] = 10;
+    key.dst[3] = 1;
+    key.sport = 40000;
+    key.dport = 80;
+    key.proto = ARD_PROTO_TCP;
+    CHECK_EQ(ard_flow_query(dev, &key, &rsp), ARD_CS_DONE, "query");
+    CHECK_EQ(rsp.state, ARD_ST_ESTABLISHED, "query state");
+    CHECK_EQ(rsp.rule, 1, "query rule");
+    CHECK_EQ(rsp.timeout_us, 3600000000u, "query timeout");
+
+    /* Counters of rule 1: the SYN and the ACK, 60 bytes each */
+    ard_model_advance(m, ard_model_time(m) + 200);
+    CHECK_EQ(ard_cnt_read(dev, 1, &packets, &bytes), 0, "counter read");
+    CHECK_EQ(packets, 2, "rule 1 packets");
+    CHECK_EQ(bytes, 120, "rule 1 bytes");
+
+    /* Flush rule 1: the flow is gone at once */
+    CHECK_EQ(ard_flow_flush(dev, 1), ARD_CS_DONE, "flush");
+    CHECK_EQ(ard_flow_query(dev, &key, &rsp), ARD_CS_NOT_FOUND,
+             "flushed flow");
+    CHECK_EQ(ard_flow_flush(dev, 5000), ARD_CS_BAD_CMD, "flush of rule 5000");
+
+    /* Host insert, then the flow fills its records */
+    CHECK_EQ(ard_flow_insert_rule(dev, &key, ARD_ST_ESTABLISHED, 2000, 2),
+             ARD_CS_DONE, "host insert");
+    CHECK_EQ(ard_flow_insert(dev, &key, ARD_ST_UDP_NEW, 2000), ARD_CS_BAD_CMD,
+             "UDP state for TCP");
+    CHECK_EQ(ard_flow_insert(dev, &key, ARD_ST_ESTABLISHED, 999),
+             ARD_CS_BAD_CMD, "timeout below 1 ms");
+    CHECK_EQ(ard_flow_insert(dev, &key, ARD_ST_ESTABLISHED, 2000),
+             ARD_CS_EXISTS, "insert over a live entry");
+    t = ard_model_time(m) + 10;
+    frame_tcp(&f, server, client, 80, 40000, 777777, 0, F_ACK, 10);
+    r = outcome(m, 1, submit(m, 1, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_FWD_FLOW, "first packet of a host flow");
+
+    /* Expiry: the 2 ms timeout passes */
+    t = ard_model_time(m) + 3 * 450 * 1000;
+    ard_model_advance(m, t);
+    CHECK_EQ(ard_flow_query(dev, &key, &rsp), ARD_CS_NOT_FOUND,
+             "expired entry");
+    CHECK(ard_model_stat(m, ARD_STAT_REMOVE) >= 1, "scanner removal counted");
+
+    /* Revalidating commit with the same rules: CHECK-only flows die */
+    CHECK_EQ(ard_load_rules(dev, ARD_SHADOW, rules, 3, &tables), 0, "reload");
+    t = ard_model_time(m) + 10;
+    frame_tcp(&f, client, server, 40010, 80, 1000, 0, F_SYN, 0);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_FWD_FLOW, "second SYN creates");
+    CHECK_EQ(ard_commit(dev, ARD_REVALIDATE), ARD_CS_DONE, "revalidate");
+    t = ard_model_time(m) + 10;
+    frame_tcp(&f, client, server, 40010, 80, 1000, 0, F_SYN, 0);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK(r.revalidated, "SYN retransmission revalidates under CREATE");
+    CHECK_EQ(r.reason, ARD_RSN_FWD_FLOW, "revalidated SYN forwarded");
+
+    /* Overrun: nine keys inside one slot period of port 0 */
+    {
+        unsigned i;
+        unsigned overruns = 0;
+
+        t = ard_model_time(m) + 10;
+        frame_tcp(&f, client, server, 1, 80, 1, 0, F_ACK, 0);
+        for (i = 0; i < 20; i++) {
+            int64_t index = submit(m, 0, &f, t + i);
+
+            ard_model_result_index(m, 0, (uint64_t)index, &r);
+            overruns += r.overrun;
+        }
+        CHECK(overruns > 0, "back-to-back keys overrun the FIFO");
+        ard_model_advance(m, ard_model_time(m) + 300);
+        CHECK_EQ(ard_model_stat(m, ARD_STAT_OVERRUN0), overruns,
+                 "overrun statistic");
+    }
+
+    ard_tables_free(&tables);
+    ard_dev_close(dev);
+    ard_model_free(m);
+}
+
+/* More verdict rows: ICMP echo, UDP, stale responders, collisions */
+
+static unsigned frame_udp(frame *f, uint32_t src, uint32_t dst,
+                          unsigned sport, unsigned dport)
+{
+    unsigned at = put_eth(f, 0, 0x0800);
+    unsigned l4 = put_ipv4(f, at, 5, ARD_PROTO_UDP, 8 + 100, src, dst, 0);
+
+    put16(f->data + l4, sport);
+    put16(f->data + l4 + 2, dport);
+    return f->len;
+}
+
+static unsigned frame_echo(frame *f, uint32_t src, uint32_t dst,
+                           unsigned type, unsigned id)
+{
+    unsigned at = put_eth(f, 0, 0x0800);
+    unsigned l4 = put_ipv4(f, at, 5, ARD_PROTO_ICMP, 8 + 56, src, dst, 0);
+
+    f->data[l4] = (uint8_t)type;
+    put16(f->data + l4 + 4, id);
+    return f->len;
+}
+
+static void test_model_rows(void)
+{
+    ard_model *m = ard_model_new(NULL);
+    ard_dev *dev = ard_dev_model(m);
+    ard_rule rule;
+    ard_tables tables;
+    ard_pkt_result r;
+    ard_flow_rsp rsp;
+    ard_flow_key key;
+    ard_log_record record;
+    frame f;
+    char reason[128];
+    uint64_t t;
+    uint32_t value;
+    ard_rand rand;
+
+    printf("  model verdict rows\n");
+    memset(&rule, 0, sizeof(rule));
+    rule.sport_hi = rule.dport_hi = 0xffff;
+    rule.proto_any = 1;
+    rule.action = ARD_ACT_CREATE;
+    CHECK(ard_compile(&rule, 1, &tables, reason, sizeof(reason)) == 0,
+          "compile: %s", reason);
+    CHECK_EQ(ard_load_rules(dev, ARD_SHADOW, &rule, 1, &tables), 0, "load");
+    CHECK_EQ(ard_commit(dev, 0), ARD_CS_DONE, "commit");
+
+    /* ICMP echo: request creates, reply from the other side answers */
+    t = ard_model_time(m) + 10;
+    frame_echo(&f, 0x01020304, 0x05060708, 8, 0x77);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.state, ARD_ST_ICMP_NEW, "echo request creates");
+    t = ard_model_time(m) + 10;
+    frame_echo(&f, 0x05060708, 0x01020304, 0, 0x77);
+    r = outcome(m, 1, submit(m, 1, &f, t));
+    CHECK_EQ(r.state, ARD_ST_ICMP_REPLIED, "echo reply answers");
+    t = ard_model_time(m) + 10;
+    frame_echo(&f, 0x05060708, 0x01020304, 3, 0);
+    r = outcome(m, 1, submit(m, 1, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_FWD_STATELESS, "unreachable is stateless");
+
+    /* UDP pair; the log record of a later drop has three beats */
+    t = ard_model_time(m) + 10;
+    frame_udp(&f, 0x0a000001, 0x0a000002, 5000, 53);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.state, ARD_ST_UDP_NEW, "UDP creates");
+    CHECK_EQ(ard_reg_write(dev, 0x024, ARD_ACT_CHECK), 0, "default check");
+    memset(&key, 0, sizeof(key));
+    key.src[0] = 10;
+    key.src[3] = 2;
+    key.dst[0] = 10;
+    key.dst[3] = 1;
+    key.sport = 53;
+    key.dport = 5000;
+    key.proto = ARD_PROTO_UDP;
+    CHECK_EQ(ard_flow_query(dev, &key, &rsp), ARD_CS_DONE,
+             "query from the responder's side");
+    CHECK_EQ(rsp.state, ARD_ST_UDP_NEW, "still UDP_NEW");
+
+    /* Revalidate with an empty policy: the default CHECK matches no
+     * rule, the originator's packet removes, the responder's passes */
+    CHECK(ard_model_set_rules(m, 0, NULL, 0) == 0, "empty rule list");
+    CHECK_EQ(ard_commit(dev, ARD_REVALIDATE), ARD_CS_DONE, "revalidate");
+    t = ard_model_time(m) + 10;
+    frame_udp(&f, 0x0a000002, 0x0a000001, 53, 5000);
+    {
+        ard_flow_entry before;
+        ard_flow_entry after;
+
+        key.sport = 5000;
+        key.dport = 53;
+        key.src[3] = 1;
+        key.dst[3] = 2;
+        CHECK(ard_model_flow_find(m, &key, &before, NULL, NULL, NULL),
+              "UDP entry before");
+        r = outcome(m, 1, submit(m, 1, &f, t));
+        CHECK_EQ(r.reason, ARD_RSN_FWD_FLOW, "stale responder passes");
+        CHECK_EQ(r.rule, ARD_RULE_NONE, "rule NONE");
+        CHECK_EQ(r.state, ARD_ST_UDP_REPLIED, "responder answers");
+        CHECK(ard_model_flow_find(m, &key, &after, NULL, NULL, NULL),
+              "UDP entry after");
+        CHECK_EQ(after.seen, before.seen, "stale responder keeps SEEN");
+        CHECK_EQ(after.gen, before.gen, "stale responder keeps GEN");
+    }
+    t = ard_model_time(m) + 10;
+    frame_udp(&f, 0x05060708, 0x01020304, 1, 2);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_NO_ENTRY, "unknown UDP");
+    CHECK(ard_model_log_pop(m, 0, &record) == 1, "log record");
+    while (ard_model_log_pop(m, 0, &record) == 1) {
+        if (record.reason == ARD_RSN_NO_ENTRY && record.len == 142)
+            break;
+    }
+    CHECK_EQ(record.beats, 3, "three-beat record");
+    CHECK_EQ(record.keep[2], UINT64_MAX, "second beat keep");
+    CHECK_EQ(record.data[0][5] >> 6 | (record.data[0][6] & 3) << 2,
+             ARD_RSN_NO_ENTRY, "reason bits in the metadata");
+    CHECK_EQ(record.data[0][6] >> 7 | record.data[0][7] << 1 |
+                 (record.data[0][8] & 0x7f) << 9,
+             142, "length bits in the metadata");
+
+    /* Echo entry from before the revalidation: the requester's packet
+     * under the CHECK default on a packet-made entry is removed */
+    t = ard_model_time(m) + 10;
+    frame_echo(&f, 0x05060708, 0x01020304, 0, 0x77);
+    r = outcome(m, 1, submit(m, 1, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_FWD_FLOW, "responder passes a stale entry");
+    t = ard_model_time(m) + 10;
+    frame_echo(&f, 0x01020304, 0x05060708, 8, 0x77);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_REVALIDATE, "originator removes a stale entry");
+    CHECK_EQ(ard_reg_read(dev, 0x400 + 4 * ARD_STAT_EXCEPTION, &value), 0,
+             "stat read");
+
+    /* Collision: fill until a host insert finds its buckets full, then a
+     * SYN of that key meets the collision action */
+    CHECK_EQ(ard_reg_write(dev, 0x024, ARD_ACT_CREATE), 0, "default create");
+    CHECK_EQ(ard_reg_write(dev, 0x02c, 1), 0, "collision forwards");
+    ard_rand_seed(&rand, 3);
+    for (;;) {
+        uint32_t src = (uint32_t)ard_rand_next(&rand) | 0x80000000u;
+        unsigned status;
+
+        memset(&key, 0, sizeof(key));
+        key.src[0] = (uint8_t)(src >> 24);
+        key.src[1] = (uint8_t)(src >> 16);
+        key.src[2] = (uint8_t)(src >> 8);
+        key.src[3] = (uint8_t)src;
+        key.dst[0] = 192;
+        key.sport = 1000;
+        key.dport = 80;
+        key.proto = ARD_PROTO_TCP;
+        status = ard_model_flow_insert(m, &key, ARD_ST_ESTABLISHED, 3600000000u,
+                                       0, NULL);
+        if (status == ARD_CS_TABLE_FULL)
+            break;
+        if (status != ARD_CS_DONE) {
+            fail("insert status %u while filling", status);
+            break;
+        }
+    }
+    printf("    table full after %u live entries\n", ard_model_flow_live(m));
+    t = ard_model_time(m) + 10;
+    frame_tcp(&f,
+              (uint32_t)key.src[0] << 24 | (uint32_t)key.src[1] << 16 |
+                  (uint32_t)key.src[2] << 8 | key.src[3],
+              0xc0000000u, 1000, 80, 1, 0, F_SYN, 0);
+    r = outcome(m, 0, submit(m, 0, &f, t));
+    CHECK_EQ(r.reason, ARD_RSN_COLLISION, "collision reason");
+    CHECK_EQ(r.fwd, 1, "collision action forward");
+    CHECK_EQ(ard_model_stat(m, ARD_STAT_COLLISION), 1, "collision stat");
+    CHECK((ard_model_irq_status(m) >> 4) & 1, "collision interrupt");
+
+    ard_tables_free(&tables);
+    ard_dev_close(dev);
+    ard_model_free(m);
+}
+
+/* Pcap reader in both byte orders */
+
+static void test_pcap(const char *dir)
+{
+    char path[4096];
+    ard_pcap_writer *writer;
+    ard_pcap *pcap;
+    uint8_t data[ARD_MAX_FRAME];
+    uint8_t frame_bytes[70];
+    char error[128];
+    unsigned len;
+    unsigned i;
+    FILE *file;
+    static const uint8_t big_header[24] = {0xa1, 0xb2, 0xc3, 0xd4, 0, 2, 0,
+                                           4,    0,    0,    0,    0, 0, 0,
+                                           0,    0,    0,    0,    0xff, 0xff,
+                                           0,    0,    0,    1};
+    static const uint8_t big_record[16] = {0, 0, 0, 1, 0, 0, 0, 2,
+                                           0, 0, 0, 70, 0, 0, 0, 70};
+
+    printf("  pcap files\n");
+    for (i = 0; i < sizeof(frame_bytes); i++)
+        frame_bytes[i] = (uint8_t)i;
+    snprintf(path, sizeof(path), "%s/selftest_native.pcap", dir);
+    writer = ard_pcap_create(path);
+    CHECK(writer != NULL, "cannot create %s", path);
+    if (!writer)
+        return;
+    ard_pcap_write(writer, frame_bytes, 70);
+    ard_pcap_write(writer, frame_bytes, 33);
+    CHECK_EQ(ard_pcap_finish(writer), 0, "pcap finish");
+    pcap = ard_pcap_open(path, error, sizeof(error));
+    CHECK(pcap != NULL, "open: %s", error);
+    if (pcap) {
+        CHECK_EQ(ard_pcap_next(pcap, data, sizeof(data), &len, error,
+                               sizeof(error)),
+                 1, "first frame");
+        CHECK_EQ(len, 70, "first length");
+        CHECK_EQ(ard_pcap_next(pcap, data, sizeof(data), &len, error,
+                               sizeof(error)),
+                 1, "second frame");
+        CHECK_EQ(len, 33, "second length");
+        CHECK_EQ(ard_pcap_next(pcap, data, sizeof(data), &len, error,
+                               sizeof(error)),
+                 0, "end of file");
+        ard_pcap_close(pcap);
+    }
+
+    snprintf(path, sizeof(path), "%s/selftest_swapped.pcap", dir);
+    file = fopen(path, "wb");
+    CHECK(file != NULL, "cannot create %s", path);
+    if (!file)
+        return;
+    fwrite(big_header, 1, sizeof(big_header), file);
+    fwrite(big_record, 1, sizeof(big_record), file);
+    fwrite(frame_bytes, 1, 70, file);
+    fclose(file);
+    pcap = ard_pcap_open(path, error, sizeof(error));
+    CHECK(pcap != NULL, "open swapped: %s", error);
+    if (pcap) {
+        CHECK_EQ(ard_pcap_next(pcap, data, sizeof(data), &len, error,
+                               sizeof(error)),
+                 1, "swapped frame");
+        CHECK_EQ(len, 70, "swapped length");
+        CHECK_EQ(data[69], 69, "swapped data");
+        ard_pcap_close(pcap);
+    }
+}
+
+/* Register backend over the model's register map, against the model
+ * backend */
+
+static int model_write(void *user, uint32_t addr, uint32_t data)
+{
+    return ard_model_reg_write((ard_model *)user, addr, data);
+}
+
+static int model_read(void *user, uint32_t addr, uint32_t *data)
+{
+    return ard_model_reg_read((ard_model *)user, addr, data);
+}
+
+static void test_backends(void)
+{
+    ard_model *direct_model = ard_model_new(NULL);
+    ard_model *reg_model = ard_model_new(NULL);
+    ard_dev *dev[2];
+    ard_rule rules[50];
+    ard_tables tables;
+    ard_rand rand;
+    uint8_t bases[64];
+    char reason[128];
+    unsigned b;
+    unsigned i;
+
+    printf("  register backend against the model backend\n");
+    dev[0] = ard_dev_model(direct_model);
+    dev[1] = ard_dev_regs(model_write, model_read, reg_model);
+    ard_rand_seed(&rand, 77);
+    for (i = 0; i < sizeof(bases); i++)
+        bases[i] = (uint8_t)ard_rand_next(&rand);
+    random_rules(&rand, rules, 50, bases, 10, 10, 5);
+    CHECK(ard_compile(rules, 50, &tables, reason, sizeof(reason)) == 0,
+          "compile: %s", reason);
+
+    for (b = 0; b < 2; b++) {
+        ard_flow_key key;
+        ard_flow_rsp rsp;
+        ard_ovl_rule ovl;
+        ard_ovl_rule back;
+        uint32_t entry[ARD_WORDS(ARD_LBL_LEAF_NODE_W)];
+        uint32_t value;
+        uint32_t completion[5];
+        uint32_t args[13] = {0};
+        const char *name = b ? "regs" : "model";
+
+        CHECK_EQ(ard_load_rules(dev[b], ARD_SHADOW, rules, 50, &tables), 0,
+                 "load");
+        for (i = 0; i < ARD_NUM_TABLES; i += 3) {
+            CHECK_EQ(ard_tbl_read(dev[b], 1, i, 5 % tables.table[i].depth,
+                                  entry),
+                     0, "table read");
+            CHECK(memcmp(entry,
+                         tables.table[i].data +
+                             (size_t)(5 % tables.table[i].depth) *
+                                 tables.table[i].words,
+                         4 * tables.table[i].words) == 0,
+                  "%s: table %u entry read back", name, i);
+        }
+        CHECK_EQ(ard_commit(dev[b], ARD_REVALIDATE), ARD_CS_DONE, "commit");
+        CHECK_EQ(ard_reg_read(dev[b], 0x008, &value), ARD_RESP_OKAY,
+                 "status read");
+        CHECK_EQ(value & 0x3f, 0x1d, "status after a revalidating commit");
+
+        memset(&ovl, 0, sizeof(ovl));
+        ovl.rule.src.len = 33;
+        ovl.rule.src.addr[0] = 198;
+        ovl.rule.src.addr[1] = 51;
+        ovl.rule.src.addr[2] = 100;
+        ovl.rule.src.addr[3] = 7;
+        ovl.rule.sport_hi = 0xffff;
+        ovl.rule.dport_lo = 9000;
+        ovl.rule.dport_hi = 9099;
+        ovl.rule.proto = ARD_PROTO_TCP;
+        ovl.prio = 12;
+        ovl.valid = 1;
+        CHECK_EQ(ard_ovl_set(dev[b], 3, &ovl), 0, "overlay set");
+        CHECK_EQ(ard_ovl_get(dev[b], 3, &back), 0, "overlay get");
+        CHECK(memcmp(&ovl, &back, sizeof(ovl)) == 0, "%s: overlay round trip",
+              name);
+
+        memset(&key, 0, sizeof(key));
+        key.fam = 1;
+        key.src[0] = 0x20;
+        key.src[15] = 9;
+        key.dst[0] = 0x20;
+        key.dst[15] = 3;
+        key.sport = 5000;
+        key.dport = 53;
+        key.proto = ARD_PROTO_UDP;
+        CHECK_EQ(ard_flow_insert_rule(dev[b], &key, ARD_ST_UDP_REPLIED,
+                                      5000000, 4097),
+                 ARD_CS_DONE, "insert");
+        CHECK_EQ(ard_flow_query(dev[b], &key, &rsp), ARD_CS_DONE, "query");
+        CHECK_EQ(rsp.state, ARD_ST_UDP_REPLIED, "query state");
+        CHECK_EQ(rsp.rule, 4097, "query rule");
+        CHECK_EQ(rsp.timeout_us, 5000000, "query timeout");
+        CHECK_EQ(ard_flow_delete(dev[b], &key, &rsp), ARD_CS_DONE, "delete");
+        CHECK_EQ(ard_flow_delete(dev[b], &key, &rsp), ARD_CS_NOT_FOUND,
+                 "delete again");
+        CHECK_EQ(ard_cnt_clear(dev[b], ARD_CNT_ALL), ARD_CS_DONE, "clear all");
+        CHECK_EQ(ard_cnt_clear(dev[b], 4352), ARD_CS_BAD_CMD, "clear 4352");
+        CHECK_EQ(ard_command(dev[b], 9, args, completion), ARD_CS_BAD_CMD,
+                 "opcode 9");
+        CHECK_EQ((completion[0] >> 8) & 0xff, 7, "eighth push sequence");
+        CHECK_EQ(ard_reg_write(dev[b], 0x040, 999), ARD_RESP_SLVERR,
+                 "timeout 999 refused");
+        CHECK_EQ(ard_reg_read(dev[b], 0x000, &value), ARD_RESP_OKAY, "ID");
+        CHECK_EQ(value, 0x41524431u, "ID value");
+    }
+    CHECK_EQ(ard_model_time(direct_model) > 0, 1, "model time moved");
+
+    ard_tables_free(&tables);
+    ard_dev_close(dev[0]);
+    ard_dev_close(dev[1]);
+    ard_model_free(direct_model);
+    ard_model_free(reg_model);
+}
+
+int main(int argc, char **argv)
+{
+    const char *defines = argc > 1 ? argv[1] : "rtl/ard_defs.vh";
+    const char *build = argc > 2 ? argv[2] : ".";
+
+    printf("model self-test\n");
+    test_defines(defines);
+    test_regmap();
+    test_crc();
+    test_parser();
+    test_window();
+    test_overlay_order();
+    test_compiler();
+    test_model();
+    test_model_rows();
+    test_pcap(build);
+    test_backends();
+    printf("%u checks, %u failed\n", checks, failures);
+    printf("%u passed, %u failed\n", failures ? 0 : 1, failures ? 1 : 0);
+    return failures ? 1 : 0;
+}
