@@ -19,6 +19,7 @@ LINT_TOPS := \
   ard_fifo:rtl/ard_prims.f \
   ard_ram_1rw:rtl/ard_prims.f \
   ard_ram_1r1w:rtl/ard_prims.f \
+  ard_parse:rtl/ard_parse.f \
   ard_slot:rtl/ard_slot.f \
   ard_verdict:rtl/ard_verdict.f
 ELAB_TOPS := $(LINT_TOPS)
@@ -172,16 +173,26 @@ $(eval $(call verilator_test,prims,tb_prims,dv/unit/prims/prims.f))
 $(eval $(call verilator_test,prims_macros,tb_prims,dv/unit/prims/prims.f,,$(RAM_MACRO_FLAGS)))
 $(eval $(call four_state_test,prims_4state,tb_prims,dv/unit/prims/prims.f))
 
-# Unit and top-level tests
+# Reference model, unit and top-level tests
+MODEL_BUILD := $(BUILD)/model
 TEST_MAKEFILES := \
-  dv/unit/slotvd/slotvd.mk
+  dv/model/model.mk \
+  dv/unit/slotvd/slotvd.mk \
+  dv/unit/parse/parse.mk
 $(foreach file,$(TEST_MAKEFILES),$(if $(wildcard $(file)),,$(error missing test makefile $(file))))
 include $(TEST_MAKEFILES)
 
+TESTS += model_selftest model_placement parse parse_4state
+
+.PHONY: test-model_selftest test-model_placement
+test-model_selftest: model-selftest
+test-model_placement: model-placement
+
 RESULTS := $(BUILD)/results
 
-# Run one test into its log and record the outcome, never failing here
-result-%:
+# Run one test into its log and record the outcome, never failing here. The
+# reference model is built once here, before the tests that share it start.
+result-%: model
 	@mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/$*.status
 	@if $(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; then \
