@@ -214,14 +214,21 @@ its next header as protocol. At most four extension headers are walked
 and each must end by byte 192 of the frame, or the class is IPV6_EXT.
 An extension header that runs past the end of the frame gives L3_TRUNC.
 Any other next header ends the chain and is the protocol. The L4 length
-is the payload length minus the extension bytes (negative gives
-IPV6_EXT).
+is the payload length minus the extension bytes, and a negative value
+gives IPV6_EXT, also when the walk stops at a fragment header. Each
+extension header is checked in this order: the limit of four headers,
+its first two bytes (four for a fragment header) inside the frame, the
+192-byte limit, and the whole header inside the frame.
+
+An extension header cannot end at exactly byte 192, because the IPv6
+header starts at byte 14, 18 or 22 and extension headers are multiples of
+8 bytes.
 
 TCP, UDP and ICMP
 ~~~~~~~~~~~~~~~~~
 
-A TCP header needs 20 bytes inside the frame and inside the L4 length,
-or the class is L4_TRUNC. A data offset below 5 gives TCP_HDR, and a
+A TCP header needs 20 bytes inside the L4 length and inside the frame,
+checked in that order, or the class is L4_TRUNC. A data offset below 5 gives TCP_HDR, and a
 header longer than the L4 length or the frame gives L4_TRUNC. The key
 holds the ports, sequence and acknowledgment numbers, flags, window and
 PAYLEN = L4 length - data offset x 4. In the options, kind 0 ends the
