@@ -20,6 +20,8 @@ LINT_TOPS := \
   ard_ram_1rw:rtl/ard_prims.f \
   ard_ram_1r1w:rtl/ard_prims.f \
   ard_parse:rtl/ard_parse.f \
+  ard_label:rtl/ard_label.f \
+  ard_rfc:rtl/ard_rfc.f \
   ard_slot:rtl/ard_slot.f \
   ard_verdict:rtl/ard_verdict.f
 ELAB_TOPS := $(LINT_TOPS)
@@ -178,15 +180,22 @@ MODEL_BUILD := $(BUILD)/model
 TEST_MAKEFILES := \
   dv/model/model.mk \
   dv/unit/slotvd/slotvd.mk \
-  dv/unit/parse/parse.mk
+  dv/unit/parse/parse.mk \
+  dv/unit/label/label.mk
 $(foreach file,$(TEST_MAKEFILES),$(if $(wildcard $(file)),,$(error missing test makefile $(file))))
 include $(TEST_MAKEFILES)
 
-TESTS += model_selftest model_placement parse parse_4state
+TESTS += model_selftest model_placement parse parse_4state label label_model rfc
 
 .PHONY: test-model_selftest test-model_placement
 test-model_selftest: model-selftest
 test-model_placement: model-placement
+
+LBLGEN := $(MODEL_BUILD)/ard_lblgen
+.PHONY: test-label test-label_model test-rfc
+test-label: label-test
+test-label_model: label-model-test
+test-rfc: rfc-test
 
 RESULTS := $(BUILD)/results
 
