@@ -44,3 +44,4 @@ test-$(1):
 endef
 
 REQUIRED_TOOLS += $(GATESYN) $(POPPY)
+include tools/syn_unit.mk
