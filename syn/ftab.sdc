@@ -1,0 +1,14 @@
+# Flow table unit constraints, 450 MHz, times in picoseconds
+
+create_clock -name aclk -period 2220 [get_ports aclk]
+set_clock_uncertainty 50 [get_clocks aclk]
+
+# The neighbours drive and take these ports from registers
+set data_inputs [delete_from_list [all_inputs] [get_ports {aclk aresetn}]]
+set_input_delay -clock aclk -max 150 $data_inputs
+set_input_delay -clock aclk -min 40 $data_inputs
+set_output_delay -clock aclk -max 150 [all_outputs]
+set_output_delay -clock aclk -min 0 [all_outputs]
+
+# The reset is not buffered before placement, so it is left untimed here
+set_false_path -from [get_ports aresetn]
