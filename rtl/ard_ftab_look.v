@@ -1,0 +1,47 @@
+// Flow table way flags
+
+`include "ard_defs.vh"
+
+module ard_ftab_look #(
+    parameter WAYS = `ARD_FT_WAYS
+) (
+    input wire [4*WAYS*`ARD_FE_W-1:0] images,
+    input wire [    `ARD_CANON_W-1:0] canon,
+    input wire [                31:0] now,
+    input wire [                31:0] now_ahead,
+    input wire [     `ARD_RULE_W-1:0] frule,
+    input wire                        fmark,
+
+    output reg [4*WAYS-1:0] key_equal,
+    output reg [4*WAYS-1:0] live,
+    output reg [4*WAYS-1:0] live_ahead
+);
+
+  localparam FE_W = `ARD_FE_W;
+  localparam SLOTS = 4 * WAYS;
+
+  reg     [31:0] seen;
+  reg     [31:0] tmo;
+  reg            valid;
+  reg            flushed;
+
+  integer        slot;
+
+  // Compare every way with the key and the clock
+  always @* begin
+    key_equal  = {SLOTS{1'b0}};
+    live       = {SLOTS{1'b0}};
+    live_ahead = {SLOTS{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      valid = images[slot*FE_W+`ARD_FE_VALID_LSB];
+      seen = images[slot*FE_W+`ARD_FE_SEEN_LSB+:32];
+      tmo = images[slot*FE_W+`ARD_FE_TMO_LSB+:32];
+      flushed = images[slot*FE_W+`ARD_FE_RULE_LSB+:`ARD_RULE_W] == frule &&
+          images[slot*FE_W+`ARD_FE_FMARK_LSB] != fmark;
+      key_equal[slot] = images[slot*FE_W+`ARD_FE_KEY_LSB+:`ARD_CANON_W] == canon;
+      live[slot] = valid && !flushed && now - seen <= tmo;
+      live_ahead[slot] = valid && !flushed && now_ahead - seen <= tmo;
+    end
+  end
+
+endmodule

@@ -1,0 +1,53 @@
+// Written buckets from the write-back registers
+
+`include "ard_defs.vh"
+
+module ard_ftab_merge #(
+    parameter WAYS = `ARD_FT_WAYS
+) (
+    input wire [4*WAYS*`ARD_FE_W-1:0] base,
+    input wire [          4*WAYS-1:0] way,
+    input wire [       `ARD_FE_W-1:0] entry,
+    input wire                        scan,
+    input wire [          4*WAYS-1:0] scan_live,
+    input wire                        scan_fmark,
+    input wire [      `ARD_GEN_W-1:0] scan_gen,
+
+    output reg [4*WAYS*`ARD_FE_W-1:0] image
+);
+
+  localparam FE_W = `ARD_FE_W;
+  localparam SLOTS = 4 * WAYS;
+
+  wire    [`ARD_GEN_W-1:0] gen_previous;
+  reg     [      FE_W-1:0] scanned;
+
+  integer                  slot;
+
+  assign gen_previous = scan_gen - {{(`ARD_GEN_W - 1) {1'b0}}, 1'b1};
+
+  // Put the one written entry in place, or the scanner's rewrite of every way. This merge
+  // follows the write-back register so that the wide mux stays out of the update loop.
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      scanned = base[slot*FE_W+:FE_W];
+      if (scan_live[slot]) begin
+        scanned[`ARD_FE_FMARK_LSB] = scan_fmark;
+        if (scanned[`ARD_FE_GEN_LSB+:`ARD_GEN_W] != scan_gen) begin
+          scanned[`ARD_FE_GEN_LSB+:`ARD_GEN_W] = gen_previous;
+        end
+      end else begin
+        scanned[`ARD_FE_VALID_LSB] = 1'b0;
+      end
+
+      if (scan) begin
+        image[slot*FE_W+:FE_W] = scanned;
+      end else if (way[slot]) begin
+        image[slot*FE_W+:FE_W] = entry;
+      end else begin
+        image[slot*FE_W+:FE_W] = base[slot*FE_W+:FE_W];
+      end
+    end
+  end
+
+endmodule

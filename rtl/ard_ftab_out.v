@@ -1,0 +1,165 @@
+// Flow table verdict and host result registers
+
+`include "ard_defs.vh"
+
+module ard_ftab_out (
+    input wire aclk,
+    input wire aresetn,
+
+    // Update stage results
+    input wire                   op_pkt,
+    input wire                   op_host,
+    input wire                   port,
+    input wire [ `ARD_SEQ_W-1:0] pseq,
+    input wire [  `ARD_VD_W-1:0] verdict,
+    input wire [  `ARD_CS_W-1:0] host_status,
+    input wire                   host_hit,
+    input wire [  `ARD_ST_W-1:0] hit_state,
+    input wire [           31:0] hit_seen,
+    input wire [`ARD_RULE_W-1:0] hit_rule,
+    input wire [           31:0] hit_tmo,
+    input wire [           31:0] now,
+    input wire [            4:0] stats,
+
+    output wire                   vd_valid,
+    output wire                   vd_port,
+    output wire [ `ARD_SEQ_W-1:0] vd_seq,
+    output wire [  `ARD_VD_W-1:0] vd_data,
+    output wire                   hres_valid,
+    output wire [  `ARD_CS_W-1:0] hres_status,
+    output wire [  `ARD_ST_W-1:0] hres_state,
+    output wire [           31:0] hres_age,
+    output wire [`ARD_RULE_W-1:0] hres_rule,
+    output wire [           31:0] hres_timeout,
+    output wire [`ARD_STAT_N-1:0] stat_pulse
+);
+
+  // Hold the update stage results
+  reg                   res_pkt_reg;
+  reg                   res_host_reg;
+  reg                   res_port_reg;
+  reg [ `ARD_SEQ_W-1:0] res_seq_reg;
+  reg [  `ARD_VD_W-1:0] res_vd_reg;
+  reg [  `ARD_CS_W-1:0] res_status_reg;
+  reg                   res_hit_reg;
+  reg [  `ARD_ST_W-1:0] res_state_reg;
+  reg [           31:0] res_now_reg;
+  reg [           31:0] res_seen_reg;
+  reg [`ARD_RULE_W-1:0] res_rule_reg;
+  reg [           31:0] res_tmo_reg;
+  reg [            4:0] res_stats_reg;
+
+  always @(posedge aclk) begin
+    res_port_reg   <= port;
+    res_seq_reg    <= pseq;
+    res_vd_reg     <= verdict;
+    res_status_reg <= host_status;
+    res_hit_reg    <= host_hit;
+    res_state_reg  <= hit_state;
+    res_now_reg    <= now;
+    res_seen_reg   <= hit_seen;
+    res_rule_reg   <= hit_rule;
+    res_tmo_reg    <= hit_tmo;
+    if (!aresetn) begin
+      res_pkt_reg   <= 1'b0;
+      res_host_reg  <= 1'b0;
+      res_stats_reg <= 5'd0;
+    end else begin
+      res_pkt_reg   <= op_pkt;
+      res_host_reg  <= op_host;
+      res_stats_reg <= stats;
+    end
+  end
+
+  // Take the age of a found entry, empty fields otherwise
+  reg                   age_pkt_reg;
+  reg                   age_host_reg;
+  reg                   age_port_reg;
+  reg [ `ARD_SEQ_W-1:0] age_seq_reg;
+  reg [  `ARD_VD_W-1:0] age_vd_reg;
+  reg [  `ARD_CS_W-1:0] age_status_reg;
+  reg [  `ARD_ST_W-1:0] age_state_reg;
+  reg [           31:0] age_age_reg;
+  reg [`ARD_RULE_W-1:0] age_rule_reg;
+  reg [           31:0] age_tmo_reg;
+  reg [            4:0] age_stats_reg;
+
+  always @(posedge aclk) begin
+    age_port_reg   <= res_port_reg;
+    age_seq_reg    <= res_seq_reg;
+    age_vd_reg     <= res_vd_reg;
+    age_status_reg <= res_status_reg;
+    age_state_reg  <= res_hit_reg ? res_state_reg : `ARD_ST_NONE;
+    age_age_reg    <= res_hit_reg ? res_now_reg - res_seen_reg : 32'd0;
+    age_rule_reg   <= res_hit_reg ? res_rule_reg : `ARD_RULE_NONE;
+    age_tmo_reg    <= res_hit_reg ? res_tmo_reg : 32'd0;
+    if (!aresetn) begin
+      age_pkt_reg   <= 1'b0;
+      age_host_reg  <= 1'b0;
+      age_stats_reg <= 5'd0;
+    end else begin
+      age_pkt_reg   <= res_pkt_reg;
+      age_host_reg  <= res_host_reg;
+      age_stats_reg <= res_stats_reg;
+    end
+  end
+
+  // Output registers
+  reg                   out_pkt_reg;
+  reg                   out_host_reg;
+  reg                   out_port_reg;
+  reg [ `ARD_SEQ_W-1:0] out_seq_reg;
+  reg [  `ARD_VD_W-1:0] out_vd_reg;
+  reg [  `ARD_CS_W-1:0] out_status_reg;
+  reg [  `ARD_ST_W-1:0] out_state_reg;
+  reg [           31:0] out_age_reg;
+  reg [`ARD_RULE_W-1:0] out_rule_reg;
+  reg [           31:0] out_tmo_reg;
+  reg [            4:0] out_stats_reg;
+
+  always @(posedge aclk) begin
+    out_port_reg   <= age_port_reg;
+    out_seq_reg    <= age_seq_reg;
+    out_vd_reg     <= age_vd_reg;
+    out_status_reg <= age_status_reg;
+    out_state_reg  <= age_state_reg;
+    out_age_reg    <= age_age_reg;
+    out_rule_reg   <= age_rule_reg;
+    out_tmo_reg    <= age_tmo_reg;
+    if (!aresetn) begin
+      out_pkt_reg   <= 1'b0;
+      out_host_reg  <= 1'b0;
+      out_stats_reg <= 5'd0;
+    end else begin
+      out_pkt_reg   <= age_pkt_reg;
+      out_host_reg  <= age_host_reg;
+      out_stats_reg <= age_stats_reg;
+    end
+  end
+
+  assign vd_valid = out_pkt_reg;
+  assign vd_port = out_port_reg;
+  assign vd_seq = out_seq_reg;
+  assign vd_data = out_vd_reg;
+  assign hres_valid = out_host_reg;
+  assign hres_status = out_status_reg;
+  assign hres_state = out_state_reg;
+  assign hres_age = out_age_reg;
+  assign hres_rule = out_rule_reg;
+  assign hres_timeout = out_tmo_reg;
+
+  // Statistics pulses
+  reg [`ARD_STAT_N-1:0] stat_bits;
+
+  always @* begin
+    stat_bits = {`ARD_STAT_N{1'b0}};
+    stat_bits[`ARD_STAT_EXCEPTION] = out_stats_reg[0];
+    stat_bits[`ARD_STAT_COLLISION] = out_stats_reg[1];
+    stat_bits[`ARD_STAT_OUT_OF_STATE] = out_stats_reg[2];
+    stat_bits[`ARD_STAT_INSERT] = out_stats_reg[3];
+    stat_bits[`ARD_STAT_REMOVE] = out_stats_reg[4];
+  end
+
+  assign stat_pulse = stat_bits;
+
+endmodule

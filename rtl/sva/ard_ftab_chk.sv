@@ -1,0 +1,316 @@
+// Flow table checker
+
+`include "ard_defs.vh"
+
+// The checker reads single fields of wide words, so unused bits are expected
+// verilator lint_off UNUSEDSIGNAL
+
+module ard_ftab_chk #(
+    parameter int BUCKETS = `ARD_FT_BUCKETS,
+    parameter int WAYS = `ARD_FT_WAYS,
+    parameter int IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1
+) (
+    input logic aclk,
+    input logic aresetn,
+
+    // RAM write ports and the init sweep
+    input logic                        init_busy,
+    input logic [                 3:0] ram_wr_en,
+    input logic [         4*IDX_W-1:0] ram_wr_addr,
+    input logic [4*WAYS*`ARD_FE_W-1:0] ram_wr_data,
+
+    // Operations in and results out
+    input logic                  hop_valid,
+    input logic [`ARD_OPB_W-1:0] hop_data,
+    input logic                  vd_valid,
+    input logic                  hres_valid,
+
+    // Update stage
+    input logic                        u_valid,
+    input logic                        u_access,
+    input logic                        u_key_op,
+    input logic [                31:0] u_now,
+    input logic [     `ARD_RULE_W-1:0] u_frule,
+    input logic                        u_fmark,
+    input logic [    `ARD_CANON_W-1:0] u_canon,
+    input logic [ 4*`ARD_FT_BKT_W-1:0] u_index,
+    input logic [4*WAYS*`ARD_FE_W-1:0] u_view,
+    input logic [          4*WAYS-1:0] u_key_equal,
+    input logic [          4*WAYS-1:0] u_live,
+
+    // Packet of the update stage and the checks the loop selected
+    input logic        u_tcp,
+    input logic        u_side,
+    input logic        u_syn,
+    input logic        u_ack,
+    input logic        u_rst,
+    input logic [31:0] u_seq,
+    input logic [31:0] u_ack_no,
+    input logic [31:0] u_end,
+    input logic [15:0] u_win,
+    input logic        u_update,
+    input logic        u_fill,
+    input logic [ 9:0] u_checks,
+    input logic [31:0] u_wins,
+    input logic [31:0] u_wins_min1,
+    input logic [31:0] u_end_limit,
+    input logic [31:0] u_ack_limit,
+
+    // Write-back stage
+    input logic [                 3:0] wb_wen,
+    input logic [ 4*`ARD_FT_BKT_W-1:0] wb_index,
+    input logic [4*WAYS*`ARD_FE_W-1:0] wb_image,
+    input logic [          4*WAYS-1:0] wb_way
+);
+
+  localparam int FE_W = `ARD_FE_W;
+  localparam int BK_W = WAYS * FE_W;
+  localparam int SLOTS = 4 * WAYS;
+  localparam int BKT_W = `ARD_FT_BKT_W;
+  localparam int LAT = `ARD_FLOW_LAT;
+
+  function automatic bit entry_live(input logic [FE_W-1:0] entry, input logic [31:0] now,
+                                    input logic [`ARD_RULE_W-1:0] frule, input logic fmark);
+    logic [31:0] age;
+    bit flushed;
+    age = now - entry[`ARD_FE_SEEN_LSB+:32];
+    flushed = entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == frule && entry[`ARD_FE_FMARK_LSB] != fmark;
+    return entry[`ARD_FE_VALID_LSB] && !flushed && age <= entry[`ARD_FE_TMO_LSB+:32];
+  endfunction
+
+  // Shadow of every bucket, written with the RAMs
+  logic [BK_W-1:0] shadow[4][BUCKETS];
+
+  always_ff @(posedge aclk) begin
+    for (int t = 0; t < 4; t++) begin
+      if (ram_wr_en[t]) begin
+        shadow[t][ram_wr_addr[t*IDX_W+:IDX_W]] <= ram_wr_data[t*BK_W+:BK_W];
+      end
+    end
+  end
+
+  // The buckets the update stage should see: the shadow plus the write one ahead
+  logic [4*BK_W-1:0] expected_view;
+  logic [ SLOTS-1:0] expected_live;
+  logic [ SLOTS-1:0] expected_key_equal;
+  bit                view_ok;
+  bit                flags_ok;
+
+  always_comb begin
+    for (int t = 0; t < 4; t++) begin
+      logic [IDX_W-1:0] bucket;
+      bucket = u_index[t*BKT_W+:IDX_W];
+      if (wb_wen[t] && wb_index[t*BKT_W+:IDX_W] == bucket) begin
+        expected_view[t*BK_W+:BK_W] = wb_image[t*BK_W+:BK_W];
+      end else begin
+        expected_view[t*BK_W+:BK_W] = shadow[t][bucket];
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [FE_W-1:0] entry;
+      entry = expected_view[s*FE_W+:FE_W];
+      expected_live[s] = entry_live(entry, u_now, u_frule, u_fmark);
+      expected_key_equal[s] = entry[`ARD_FE_KEY_LSB+:`ARD_CANON_W] == u_canon;
+    end
+    view_ok  = u_view == expected_view;
+    flags_ok = u_live == expected_live && u_key_equal == expected_key_equal;
+  end
+
+  // Every operation sees every older write
+  a_view_current :
+  assert property (@(posedge aclk) !aresetn || !(u_valid && u_access) || view_ok)
+  else $error("ard_ftab: update stage bucket differs from the table and the write ahead");
+
+  a_flags_current :
+  assert property (@(posedge aclk) !aresetn || !(u_valid && u_access) || flags_ok)
+  else $error("ard_ftab: update stage way flags differ from the buckets it sees");
+
+  // Window checks from the entry as it really is, where the state machine uses them
+  logic [FE_W-1:0] true_entry;
+  logic [`ARD_WR_W-1:0] rec_s;
+  logic [`ARD_WR_W-1:0] rec_r;
+  logic [9:0] true_checks;
+  logic [9:0] used_checks;
+  logic [31:0] true_wins;
+  logic [31:0] true_wins_min1;
+  bit true_hit;
+  bit own_ok;
+
+  always_comb begin
+    logic [`ARD_ST_W-1:0] state;
+    logic [31:0] mw;
+    logic [31:0] diff_1;
+    logic [31:0] diff_2;
+    logic [31:0] diff_3;
+    logic [31:0] diff_4;
+    logic [31:0] diff_end;
+    logic [31:0] diff_limit;
+    logic [31:0] diff_fin;
+    bit unknown_s;
+    bit unknown_r;
+    bit window_states;
+    bit open_states;
+    true_hit   = 1'b0;
+    true_entry = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (expected_live[s] && expected_key_equal[s]) begin
+        true_hit   = 1'b1;
+        true_entry = expected_view[s*FE_W+:FE_W];
+      end
+    end
+    rec_s = u_side ? true_entry[`ARD_FE_WR1_LSB+:`ARD_WR_W] : true_entry[`ARD_FE_WR0_LSB+:`ARD_WR_W];
+    rec_r = u_side ? true_entry[`ARD_FE_WR0_LSB+:`ARD_WR_W] : true_entry[`ARD_FE_WR1_LSB+:`ARD_WR_W];
+    state = true_entry[`ARD_FE_STATE_LSB+:`ARD_ST_W];
+    unknown_s = rec_s[`ARD_WR_UNKNOWN_LSB];
+    unknown_r = rec_r[`ARD_WR_UNKNOWN_LSB];
+    window_states = state == `ARD_ST_SYN_RECV || state == `ARD_ST_ESTABLISHED ||
+        state == `ARD_ST_CLOSING || state == `ARD_ST_CLOSED;
+    open_states = state == `ARD_ST_SYN_SENT || state == `ARD_ST_SYN_RECV;
+    true_wins = u_syn ? {16'd0, u_win} : {16'd0, u_win} << rec_s[`ARD_WR_SCALE_LSB+:4];
+    true_wins_min1 = true_wins == 32'd0 ? 32'd1 : true_wins;
+    mw = rec_s[`ARD_WR_MAXWIN_LSB+:32] != 32'd0 ? rec_s[`ARD_WR_MAXWIN_LSB+:32] : 32'd66000;
+
+    // Same order as the loop: checks 1 to 4, window, end, limit, FIN ack, ack equalities
+    diff_1 = u_seq - rec_s[`ARD_WR_MAXEND_LSB+:32];
+    diff_2 = u_end - (rec_s[`ARD_WR_END_LSB+:32] - rec_r[`ARD_WR_MAXWIN_LSB+:32]);
+    diff_3 = u_ack_no - rec_r[`ARD_WR_END_LSB+:32];
+    diff_4 = u_ack_no - (rec_r[`ARD_WR_END_LSB+:32] - mw);
+    diff_end = u_end - rec_s[`ARD_WR_END_LSB+:32];
+    diff_limit = u_ack_no + true_wins - rec_r[`ARD_WR_MAXEND_LSB+:32];
+    diff_fin = u_ack_no - rec_r[`ARD_WR_FINEND_LSB+:32];
+    true_checks[0] = diff_1[31] || diff_1 == 32'd0;
+    true_checks[1] = !diff_2[31];
+    true_checks[2] = diff_3[31] || diff_3 == 32'd0;
+    true_checks[3] = !diff_4[31];
+    true_checks[4] = true_wins > rec_s[`ARD_WR_MAXWIN_LSB+:32];
+    true_checks[5] = !diff_end[31] && diff_end != 32'd0;
+    true_checks[6] = !diff_limit[31] && diff_limit != 32'd0;
+    true_checks[7] = !diff_fin[31];
+    true_checks[8] = u_ack_no == rec_s[`ARD_WR_END_LSB+:32];
+    true_checks[9] = u_ack_no == rec_r[`ARD_WR_END_LSB+:32];
+
+    used_checks[0] = window_states && !unknown_s;
+    used_checks[1] = window_states && !unknown_s && !unknown_r;
+    used_checks[2] = window_states && !unknown_r && u_ack && !u_rst;
+    used_checks[3] = window_states && !unknown_s && !unknown_r && u_ack && !u_rst;
+    used_checks[4] = u_update && !u_fill;
+    used_checks[5] = u_update && !u_fill;
+    used_checks[6] = u_update && u_ack;
+    used_checks[7] = u_update && u_ack && rec_r[`ARD_WR_FIN_LSB] && state != `ARD_ST_CLOSED;
+    used_checks[8] = open_states && u_ack && !unknown_s;
+    used_checks[9] = open_states && u_ack && !unknown_r;
+
+    own_ok = !u_update || (u_wins == true_wins && u_wins_min1 == true_wins_min1 &&
+        u_end_limit == u_end + true_wins_min1 && u_ack_limit == u_ack_no + true_wins);
+  end
+
+  a_checks_current :
+  assert property (@(posedge aclk) !aresetn || !(u_valid && u_access && u_tcp && true_hit) ||
+                   ((u_checks ^ true_checks) & used_checks) == '0)
+  else
+    $error(
+        "ard_ftab: window checks %b, from the entry %b, used %b", u_checks, true_checks, used_checks
+    );
+
+  a_own_values :
+  assert property (@(posedge aclk) !aresetn || !(u_valid && u_access && u_tcp) || own_ok)
+  else $error("ard_ftab: window values of the packet taken with the wrong scale");
+
+  // No key is held twice among the candidates of the key just written
+  logic                    held_op_reg;
+  logic [            31:0] held_now_reg;
+  logic [ `ARD_RULE_W-1:0] held_frule_reg;
+  logic                    held_fmark_reg;
+  logic [`ARD_CANON_W-1:0] held_canon_reg;
+  int                      held_count;
+
+  always_ff @(posedge aclk) begin
+    held_op_reg    <= aresetn && u_valid && u_access && u_key_op;
+    held_now_reg   <= u_now;
+    held_frule_reg <= u_frule;
+    held_fmark_reg <= u_fmark;
+    held_canon_reg <= u_canon;
+  end
+
+  always_comb begin
+    held_count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [FE_W-1:0] entry;
+      entry = wb_image[s*FE_W+:FE_W];
+      if (entry_live(
+              entry, held_now_reg, held_frule_reg, held_fmark_reg
+          ) && entry[`ARD_FE_KEY_LSB+:`ARD_CANON_W] == held_canon_reg) begin
+        held_count++;
+      end
+    end
+  end
+
+  a_key_unique :
+  assert property (@(posedge aclk) !aresetn || !(held_op_reg && |wb_way) || held_count <= 1)
+  else $error("ard_ftab: key held %0d times among its candidates", held_count);
+
+  // One read and at most one write per table and cycle
+  a_one_writer :
+  assert property (@(posedge aclk) !aresetn || !(init_busy && |wb_wen))
+  else $error("ard_ftab: an operation wrote during the init sweep");
+
+  // Fixed latency of verdicts and host results
+  logic [LAT-1:0] pkt_pipe;
+  logic [LAT-1:0] host_pipe;
+  logic [`ARD_OP_W-1:0] hop_kind;
+
+  assign hop_kind = `ARD_OPB_KIND(hop_data);
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      pkt_pipe  <= '0;
+      host_pipe <= '0;
+    end else begin
+      pkt_pipe <= {pkt_pipe[LAT-2:0], hop_valid && hop_kind == `ARD_OP_PKT};
+      host_pipe <= {
+        host_pipe[LAT-2:0],
+        hop_valid && (hop_kind == `ARD_OP_INSERT || hop_kind == `ARD_OP_QUERY ||
+                      hop_kind == `ARD_OP_DELETE)
+      };
+    end
+  end
+
+  a_verdict_latency :
+  assert property (@(posedge aclk) !aresetn || vd_valid == pkt_pipe[LAT-1])
+  else $error("ard_ftab: verdict not exactly %0d cycles after its operation", LAT);
+
+  a_host_latency :
+  assert property (@(posedge aclk) !aresetn || hres_valid == host_pipe[LAT-1])
+  else $error("ard_ftab: host result not exactly %0d cycles after its operation", LAT);
+
+  // The microsecond stamps of operations in flight differ by at most one
+  logic [LAT-1:0] now_valid_pipe;
+  logic [   31:0] now_pipe       [LAT];
+  bit             now_ok;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      now_valid_pipe <= '0;
+    end else begin
+      now_valid_pipe <= {now_valid_pipe[LAT-2:0], hop_valid};
+    end
+    now_pipe[0] <= `ARD_OPB_NOW(hop_data);
+    for (int stage = 1; stage < LAT; stage++) begin
+      now_pipe[stage] <= now_pipe[stage-1];
+    end
+  end
+
+  always_comb begin
+    now_ok = 1'b1;
+    for (int stage = 0; stage < LAT; stage++) begin
+      if (now_valid_pipe[stage] && (`ARD_OPB_NOW(hop_data) - now_pipe[stage]) > 32'd1) begin
+        now_ok = 1'b0;
+      end
+    end
+  end
+
+  a_now_steps :
+  assert property (@(posedge aclk) !aresetn || !hop_valid || now_ok)
+  else $error("ard_ftab: microsecond stamp moved by more than one within %0d cycles", LAT);
+
+endmodule
