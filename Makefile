@@ -23,6 +23,9 @@ LINT_TOPS := \
   ard_label:rtl/ard_label.f \
   ard_rfc:rtl/ard_rfc.f \
   ard_slot:rtl/ard_slot.f \
+  ard_ftab:rtl/ard_flow.f \
+  ard_hash:rtl/ard_flow.f \
+  ard_age:rtl/ard_flow.f \
   ard_verdict:rtl/ard_verdict.f
 ELAB_TOPS := $(LINT_TOPS)
 
@@ -181,11 +184,13 @@ TEST_MAKEFILES := \
   dv/model/model.mk \
   dv/unit/slotvd/slotvd.mk \
   dv/unit/parse/parse.mk \
-  dv/unit/label/label.mk
+  dv/unit/label/label.mk \
+  dv/unit/ftab/ftab.mk
 $(foreach file,$(TEST_MAKEFILES),$(if $(wildcard $(file)),,$(error missing test makefile $(file))))
 include $(TEST_MAKEFILES)
 
-TESTS += model_selftest model_placement parse parse_4state label label_model rfc
+TESTS += model_selftest model_placement parse parse_4state label label_model rfc \
+  ftab_smoke_full ftab_smoke_small ftab_age
 
 .PHONY: test-model_selftest test-model_placement
 test-model_selftest: model-selftest
@@ -196,6 +201,11 @@ LBLGEN := $(MODEL_BUILD)/ard_lblgen
 test-label: label-test
 test-label_model: label-model-test
 test-rfc: rfc-test
+
+.PHONY: test-ftab_smoke_full test-ftab_smoke_small test-ftab_age
+test-ftab_smoke_full: ftab-smoke-full
+test-ftab_smoke_small: ftab-smoke-small
+test-ftab_age: ftab-age
 
 RESULTS := $(BUILD)/results
 
