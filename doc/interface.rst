@@ -756,7 +756,11 @@ TCP states
      - Accept, no change of state (a final ACK or a retransmitted FIN)
 
 Any packet that the table does not list for the state is rejected, and so
-is any packet out of window.
+is any packet out of window. A comparison of the acknowledgment with a
+record's END is taken as met while that record is unknown, so a
+host-inserted entry in SYN_SENT or SYN_RECV can complete its handshake.
+A retransmitted SYN or SYN+ACK in SYN_RECV does not refill its sender's
+record.
 
 UDP and ICMP
 ~~~~~~~~~~~~
@@ -814,7 +818,10 @@ rule and timeout, and both window records unknown with SCALE 14. The
 TCP states SYN_SENT to CLOSED, the UDP states and the ICMP states fit
 their protocols.
 
-A FLOW_INSERT refused with BAD_CMD takes no maintenance slot.
+A FLOW_INSERT refused with BAD_CMD takes no maintenance slot. The
+completion of an insert carries no entry fields (state 0, age 0, rule
+NONE, timeout 0). An ICMP or ICMPv6 key must be an echo message, whose
+destination port holds type 8 or 128 (or the replies 0 and 129).
 
 A host command and a packet of the same key take different slots, and
 their order is that of the slots, which you cannot choose. Either order
@@ -1030,7 +1037,9 @@ The timeout registers reset to 120,000,000 (SYN_SENT), 60,000,000
      - Entries created by packets or host inserts
    * - 15
      - REMOVE
-     - Entries removed by RST, revalidation, delete or the scanner
+     - Operations that removed entries (RST, revalidation, delete or a
+       scanner step); a scanner step that removes several entries counts
+       once
 
 Table window
 ~~~~~~~~~~~~
