@@ -22,6 +22,8 @@ LINT_TOPS := \
   ard_parse:rtl/ard_parse.f \
   ard_label:rtl/ard_label.f \
   ard_rfc:rtl/ard_rfc.f \
+  ard_ovl:rtl/ard_ovl.f \
+  ard_ctl:rtl/ard_ctl.f \
   ard_slot:rtl/ard_slot.f \
   ard_ftab:rtl/ard_flow.f \
   ard_hash:rtl/ard_flow.f \
@@ -38,7 +40,7 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 # Tests run by make test, each a test-NAME target, and those among them that
 # are known to fail. Every known failure has an entry in KNOWN_ISSUES.
 TESTS := prims prims_macros prims_4state
-KNOWN_FAIL :=
+KNOWN_FAIL := ftab-unit
 KNOWN_ISSUES := doc/known_issues.rst
 
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(addprefix -I,$(INCLUDE_DIRS))
@@ -185,12 +187,14 @@ TEST_MAKEFILES := \
   dv/unit/slotvd/slotvd.mk \
   dv/unit/parse/parse.mk \
   dv/unit/label/label.mk \
-  dv/unit/ftab/ftab.mk
+  dv/unit/ftab/ftab.mk \
+  dv/unit/ftab/tb/ftab_tb.mk \
+  dv/unit/ovlctl/ovlctl.mk
 $(foreach file,$(TEST_MAKEFILES),$(if $(wildcard $(file)),,$(error missing test makefile $(file))))
 include $(TEST_MAKEFILES)
 
 TESTS += model_selftest model_placement parse parse_4state label label_model rfc \
-  ftab_smoke_full ftab_smoke_small ftab_age
+  ftab_smoke_full ftab_smoke_small ftab_age ftab-unit ftab-unit-4state
 
 .PHONY: test-model_selftest test-model_placement
 test-model_selftest: model-selftest

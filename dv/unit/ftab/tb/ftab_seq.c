@@ -1,0 +1,1522 @@
+/* Flow-table test sequences */
+
+#include "ftab_seq.h"
+
+#include <stdio.h>
+#include <string.h>
+
+#define FIN (1u << ARD_TCP_FIN)
+#define SYN (1u << ARD_TCP_SYN)
+#define RST (1u << ARD_TCP_RST)
+#define PSH (1u << ARD_TCP_PSH)
+#define ACK (1u << ARD_TCP_ACK)
+#define ORIG FTAB_FROM_ORIG
+#define RESP FTAB_FROM_RESP
+#define AUTO FTAB_AUTO
+
+/* Common set-up */
+
+static int new_flow(ftab_gen *g, unsigned fam, unsigned proto)
+{
+    ard_flow_key key;
+
+    ftab_keys_random(fam, proto, &g->rand, &key);
+    return ftab_gen_flow(g, &key);
+}
+
+/* Exact rules for both directions of a flow */
+static void flow_rules(ftab_gen *g, int flow, unsigned orig_action,
+                       unsigned resp_action)
+{
+    ftab_flow *f = &g->flows[flow];
+
+    f->rule_id[ORIG] = ftab_gen_rule_exact(g, flow, ORIG, orig_action);
+    f->action[ORIG] = orig_action;
+    f->rule_id[RESP] = ftab_gen_rule_exact(g, flow, RESP, resp_action);
+    f->action[RESP] = resp_action;
+}
+
+/* A packet that the parser turns into an exception, a fragment or a
+ * protocol without flow state */
+static uint64_t odd_packet(ftab_gen *g, unsigned port, uint64_t slot,
+                           int flow, unsigned which)
+{
+    ftab_pkt pkt;
+    const char *note = "";
+
+    ftab_gen_endpoint(&g->flows[flow], ORIG, &pkt);
+    pkt.paylen = 16;
+    switch (which % 5) {
+    case 0:
+        pkt.exc = FTAB_EXC_NON_IP;
+        note = "not IP";
+        break;
+    case 1:
+        pkt.exc = FTAB_EXC_MAC_ERROR;
+        note = "MAC error";
+        break;
+    case 2:
+        pkt.frag = 1;
+        note = "non-first fragment";
+        break;
+    case 3:
+        pkt.proto = 47;
+        note = "GRE";
+        break;
+    default:
+        pkt.proto = pkt.fam ? ARD_PROTO_ICMPV6 : ARD_PROTO_ICMP;
+        pkt.sport = 0;
+        pkt.dport = pkt.fam ? 1u << 8 : 3u << 8;
+        note = "ICMP other than echo";
+        break;
+    }
+    return ftab_gen_send(g, port, slot, &pkt, flow, note);
+}
+
+/* Smoke test: one of each protocol through its life */
+
+static void seq_basic(ftab_gen *g)
+{
+    uint64_t t = g->start;
+    int tcp4 = new_flow(g, 0, ARD_PROTO_TCP);
+    int udp4 = new_flow(g, 0, ARD_PROTO_UDP);
+    int icmp4 = new_flow(g, 0, ARD_PROTO_ICMP);
+    int tcp6 = new_flow(g, 1, ARD_PROTO_TCP);
+    int icmp6 = new_flow(g, 1, ARD_PROTO_ICMPV6);
+    int flow;
+    unsigned i;
+
+    for (flow = 0; flow < (int)g->flow_count; flow++)
+        flow_rules(g, flow, ARD_ACT_CREATE, ARD_ACT_CHECK);
+
+    /* Packets before the first commit get the no-policy action */
+    ftab_gen_datagram(g, 0, t, udp4, ORIG, 20, "before any policy");
+    ftab_gen_datagram(g, 1, t, icmp4, ORIG, 8, "before any policy");
+    t = ftab_gen_commit(g, 0, t + 12) + 60;
+
+    /* TCP over IPv4, open, data and close */
+    t = ftab_gen_tcp(g, 0, t, tcp4, ORIG, SYN, AUTO, AUTO, 0, "SYN");
+    t = ftab_gen_tcp(g, 1, t + 9, tcp4, RESP, SYN | ACK, AUTO, AUTO, 0,
+                     "SYN+ACK");
+    t = ftab_gen_tcp(g, 0, t + 9, tcp4, ORIG, ACK, AUTO, AUTO, 0, "ACK");
+    t = ftab_gen_tcp(g, 0, t + 9, tcp4, ORIG, ACK | PSH, AUTO, AUTO, 100,
+                     "data");
+    t = ftab_gen_tcp(g, 1, t + 9, tcp4, RESP, ACK | PSH, AUTO, AUTO, 40,
+                     "data");
+    t = ftab_gen_tcp(g, 0, t + 9, tcp4, ORIG, FIN | ACK, AUTO, AUTO, 0,
+                     "FIN");
+    t = ftab_gen_tcp(g, 1, t + 9, tcp4, RESP, FIN | ACK, AUTO, AUTO, 0,
+                     "FIN");
+    t = ftab_gen_tcp(g, 0, t + 9, tcp4, ORIG, ACK, AUTO, AUTO, 0,
+                     "last ACK");
+    t = ftab_gen_tcp(g, 1, t + 9, tcp4, RESP, ACK, AUTO, AUTO, 0,
+                     "last ACK");
+
+    /* UDP and echo */
+    t = ftab_gen_datagram(g, 0, t + 9, udp4, ORIG, 20, "first datagram");
+    t = ftab_gen_datagram(g, 1, t + 9, udp4, RESP, 30, "reply");
+    t = ftab_gen_datagram(g, 0, t + 9, udp4, ORIG, 20, "datagram");
+    t = ftab_gen_datagram(g, 1, t + 9, icmp4, ORIG, 8, "echo request");
+    t = ftab_gen_datagram(g, 0, t + 9, icmp4, RESP, 8, "echo reply");
+    t = ftab_gen_datagram(g, 0, t + 9, icmp6, ORIG, 8, "echo request");
+    t = ftab_gen_datagram(g, 1, t + 9, icmp6, RESP, 8, "echo reply");
+
+    /* TCP over IPv6 in back-to-back slots */
+    t = ftab_gen_tcp(g, 0, t + 9, tcp6, ORIG, SYN, AUTO, AUTO, 0, "SYN");
+    t = ftab_gen_tcp(g, 1, t, tcp6, RESP, SYN | ACK, AUTO, AUTO, 0,
+                     "SYN+ACK");
+    t = ftab_gen_tcp(g, 0, t, tcp6, ORIG, ACK, AUTO, AUTO, 0, "ACK");
+    t = ftab_gen_tcp(g, 1, t, tcp6, RESP, ACK | PSH, AUTO, AUTO, 12, "data");
+
+    /* Stateless and exception packets */
+    for (i = 0; i < 10; i++)
+        t = odd_packet(g, i & 1, t + 1, (int)i % 5, i);
+
+    /* Host view of each flow, then a delete */
+    for (flow = 0; flow < (int)g->flow_count; flow++)
+        t = ftab_gen_host(g, FTAB_OP_QUERY, flow, NULL, 0, 0, 0, t + 3,
+                          "query");
+    t = ftab_gen_host(g, FTAB_OP_DELETE, udp4, NULL, 0, 0, 0, t, "delete");
+    t = ftab_gen_host(g, FTAB_OP_QUERY, udp4, NULL, 0, 0, 0, t, "query");
+    t = ftab_gen_datagram(g, 1, t, udp4, RESP, 30, "reply after delete");
+    ftab_ref_finish(t + 30);
+}
+
+/* Expiry at the boundary: now - SEEN equal to the timeout is live and
+ * one microsecond more is not, also when a hit lands next to it */
+
+static void short_timeouts(ftab_cfg *cfg)
+{
+    unsigned i;
+
+    for (i = 0; i < ARD_NUM_TIMEOUTS; i++)
+        cfg->timeouts[i] = 1000;
+    cfg->timeouts[ARD_ST_UDP_REPLIED - 1] = 2000;
+    cfg->timeouts[ARD_ST_ICMP_REPLIED - 1] = 2000;
+}
+
+/* Crafted TCP flows that share all four candidate buckets */
+static unsigned shared_flows(ftab_gen *g, unsigned fam, unsigned proto,
+                             unsigned count, int *flows)
+{
+    ard_flow_key base;
+    ard_flow_key keys[64];
+    unsigned i;
+
+    ftab_keys_random(fam, proto, &g->rand, &base);
+    if (count > 64 || ftab_keys_share(&base, FTAB_SHARE_ALL, g->cfg.salt0,
+                                      g->cfg.salt1, &g->rand, keys, count)) {
+        printf("ftab_seq: could not find %u keys sharing their buckets\n",
+               count);
+        return 0;
+    }
+    for (i = 0; i < count; i++)
+        flows[i] = ftab_gen_flow(g, &keys[i]);
+    return count;
+}
+
+static uint64_t handshake(ftab_gen *g, uint64_t t, int flow, unsigned port)
+{
+    t = ftab_gen_tcp(g, port, t, flow, ORIG, SYN, AUTO, AUTO, 0, "SYN");
+    t = ftab_gen_tcp(g, port ^ 1, t + 1, flow, RESP, SYN | ACK, AUTO, AUTO,
+                     0, "SYN+ACK");
+    return ftab_gen_tcp(g, port, t + 1, flow, ORIG, ACK, AUTO, AUTO, 0,
+                        "ACK");
+}
+
+static void seq_expiry(ftab_gen *g)
+{
+    int udp[10];
+    int tcp[2];
+    int full[34];
+    int host[2];
+    uint32_t t0;
+    uint64_t c;
+    uint64_t b;
+    unsigned i;
+
+    for (i = 0; i < 10; i++) {
+        udp[i] = new_flow(g, i & 1, ARD_PROTO_UDP);
+        flow_rules(g, udp[i], ARD_ACT_CREATE,
+                   i == 7 ? ARD_ACT_DENY : ARD_ACT_CHECK);
+    }
+    for (i = 0; i < 2; i++) {
+        tcp[i] = new_flow(g, 0, ARD_PROTO_TCP);
+        flow_rules(g, tcp[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    }
+    shared_flows(g, 0, ARD_PROTO_TCP, 34, full);
+    for (i = 0; i < 2; i++) {
+        host[i] = new_flow(g, 0, ARD_PROTO_UDP);
+        flow_rules(g, host[i], ARD_ACT_CHECK, ARD_ACT_CHECK);
+    }
+    ftab_gen_rule_proto(g, ARD_PROTO_TCP, ARD_ACT_CREATE);
+    ftab_gen_commit(g, 0, g->start + 3);
+
+    /* Entries seen at t0, and udp[7] at t0 + 1 */
+    t0 = (uint32_t)(g->start / ARD_TICK_CYCLES) + 2;
+    c = ftab_gen_us_slot(t0, 0);
+    for (i = 0; i < 10; i++) {
+        if (i != 7)
+            c = ftab_gen_datagram(g, i & 1, c, udp[i], ORIG, 10, "create");
+    }
+    for (i = 0; i < 2; i++)
+        c = handshake(g, c + 1, tcp[i], i);
+    for (i = 0; i < 32; i++)
+        c = ftab_gen_tcp(g, i & 1, c + 1, full[i], ORIG, SYN, AUTO, AUTO, 0,
+                         "SYN into the shared buckets");
+    for (i = 0; i < 2; i++)
+        ftab_gen_host(g, FTAB_OP_INSERT, host[i], NULL, ARD_ST_UDP_NEW, 1000,
+                      77, c + 1, "insert with 1000 us");
+    c = ftab_gen_us_slot(t0 + 1, 0);
+    ftab_gen_datagram(g, 1, c, udp[7], ORIG, 10, "create");
+
+    /* now - SEEN = timeout: every entry still live */
+    c = ftab_gen_us_slot(t0 + 1000, 0);
+    c = ftab_gen_datagram(g, 0, c, udp[0], ORIG, 10, "hit at the timeout");
+    c = ftab_gen_datagram(g, 1, c, udp[1], RESP, 10, "reply at the timeout");
+    c = ftab_gen_tcp(g, 0, c, tcp[0], ORIG, ACK | PSH, AUTO, AUTO, 20,
+                     "data at the timeout");
+    c = ftab_gen_tcp(g, 1, c, full[32], ORIG, SYN, AUTO, AUTO, 0,
+                     "SYN while the shared buckets are full");
+    c = ftab_gen_datagram(g, 0, c, host[0], ORIG, 10,
+                          "hit on a host entry at the timeout");
+    ftab_gen_host(g, FTAB_OP_QUERY, udp[2], NULL, 0, 0, 0, c,
+                  "query at the timeout");
+
+    /* Hit in the last slot of a microsecond and the first of the next */
+    b = (uint64_t)(t0 + 1001) * ARD_TICK_CYCLES;
+    ftab_gen_datagram(g, 1, b - 2, udp[3], RESP, 10,
+                      "reply that refreshes SEEN at the timeout");
+    ftab_gen_datagram(g, 0, b, udp[3], ORIG, 10,
+                      "hit one microsecond later, needs the refreshed SEEN");
+    ftab_gen_datagram(g, 1, b + 1, udp[4], ORIG, 10,
+                      "one microsecond past the timeout");
+    ftab_gen_datagram(g, 0, b + 3, udp[5], RESP, 10,
+                      "reply one microsecond past the timeout");
+    ftab_gen_tcp(g, 1, b + 4, tcp[1], ORIG, ACK | PSH, AUTO, AUTO, 20,
+                 "data one microsecond past the timeout");
+    ftab_gen_tcp(g, 0, b + 6, full[33], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN when the shared buckets have expired");
+    ftab_gen_tcp(g, 1, b + 7, full[32], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN again when the shared buckets have expired");
+    ftab_gen_tcp(g, 0, b + 9, full[0], ORIG, ACK, AUTO, AUTO, 0,
+                 "ACK on an expired entry");
+    ftab_gen_datagram(g, 1, b + 10, host[1], ORIG, 10,
+                      "host entry one microsecond past its timeout");
+    ftab_gen_host(g, FTAB_OP_QUERY, udp[6], NULL, 0, 0, 0, b + 11,
+                  "query one microsecond past the timeout");
+
+    /* A dropped packet does not refresh SEEN */
+    b = (uint64_t)(t0 + 1002) * ARD_TICK_CYCLES;
+    ftab_gen_datagram(g, 1, b - 2, udp[7], RESP, 10,
+                      "denied reply at the timeout");
+    ftab_gen_datagram(g, 0, b, udp[7], ORIG, 10,
+                      "one microsecond later, after a denied reply");
+    ftab_ref_finish(b + 200);
+}
+
+/* One flow in consecutive slots of both ports and the maintenance slot */
+
+/* First port-0 slot at or after t with both ports free */
+static uint64_t round_at(ftab_gen *g, uint64_t t)
+{
+    if (t < g->port_free[0])
+        t = g->port_free[0];
+    if (t + 1 < g->port_free[1])
+        t = g->port_free[1] - 1;
+    return ftab_slot_at(t, ARD_SLOT_PORT0);
+}
+
+/* First maintenance slot at or after t where a host command may go */
+static uint64_t host_at(ftab_gen *g, uint64_t t)
+{
+    if (t < g->host_free)
+        t = g->host_free;
+    return ftab_slot_at(t, ARD_SLOT_MAINT);
+}
+
+#define DISTANCES 30
+
+static void seq_adjacent(ftab_gen *g)
+{
+    int tcp[8];
+    int udp[4];
+    int echo[2];
+    int both;
+    int distance[DISTANCES][2];
+    uint64_t c;
+    uint64_t m;
+    unsigned i;
+
+    for (i = 0; i < 8; i++) {
+        tcp[i] = new_flow(g, i / 4, ARD_PROTO_TCP);
+        flow_rules(g, tcp[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    }
+    for (i = 0; i < 4; i++) {
+        udp[i] = new_flow(g, i & 1, ARD_PROTO_UDP);
+        flow_rules(g, udp[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    }
+    echo[0] = new_flow(g, 0, ARD_PROTO_ICMP);
+    echo[1] = new_flow(g, 1, ARD_PROTO_ICMPV6);
+    for (i = 0; i < 2; i++)
+        flow_rules(g, echo[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    both = new_flow(g, 0, ARD_PROTO_TCP);
+    flow_rules(g, both, ARD_ACT_CREATE, ARD_ACT_CREATE);
+    for (i = 0; i < DISTANCES; i++) {
+        distance[i][0] = new_flow(g, i & 1, ARD_PROTO_UDP);
+        distance[i][1] = new_flow(g, i & 1, ARD_PROTO_TCP);
+        flow_rules(g, distance[i][0], ARD_ACT_CREATE, ARD_ACT_CHECK);
+        flow_rules(g, distance[i][1], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    }
+    c = ftab_gen_commit(g, 0, g->start + 3) + 60;
+
+    /* SYN on port 0, SYN+ACK on port 1 a cycle later, then the ACK */
+    for (i = 0; i < 4; i++) {
+        c = round_at(g, c);
+        ftab_gen_tcp(g, 0, c, tcp[i], ORIG, SYN, AUTO, AUTO, 0, "SYN");
+        ftab_gen_tcp(g, 1, c + 1, tcp[i], RESP, SYN | ACK, AUTO, AUTO, 0,
+                     "SYN+ACK in the next cycle");
+        ftab_gen_tcp(g, 0, c + 3, tcp[i], ORIG, ACK, AUTO, AUTO, 0, "ACK");
+        ftab_gen_tcp(g, 1, c + 4, tcp[i], RESP, ACK | PSH, AUTO, AUTO,
+                     10 + i, "data");
+        ftab_gen_tcp(g, 0, c + 6, tcp[i], ORIG, ACK | PSH, AUTO, AUTO,
+                     20 + i, "data");
+        ftab_gen_tcp(g, 1, c + 7, tcp[i], RESP, FIN | ACK, AUTO, AUTO, 0,
+                     "FIN");
+        ftab_gen_tcp(g, 0, c + 9, tcp[i], ORIG, FIN | ACK, AUTO, AUTO, 0,
+                     "FIN");
+        ftab_gen_tcp(g, 1, c + 10, tcp[i], RESP, ACK, AUTO, AUTO, 0,
+                     "last ACK");
+        ftab_gen_tcp(g, 0, c + 12, tcp[i], ORIG, ACK, AUTO, AUTO, 0,
+                     "last ACK");
+        c += 15;
+    }
+
+    /* Port 1 opens and port 0 answers two cycles later */
+    for (i = 4; i < 8; i++) {
+        c = round_at(g, c);
+        ftab_gen_tcp(g, 1, c + 1, tcp[i], ORIG, SYN, AUTO, AUTO, 0, "SYN");
+        ftab_gen_tcp(g, 0, c + 3, tcp[i], RESP, SYN | ACK, AUTO, AUTO, 0,
+                     "SYN+ACK two cycles later");
+        ftab_gen_tcp(g, 1, c + 4, tcp[i], ORIG, ACK, AUTO, AUTO, 0,
+                     "ACK in the next cycle");
+        ftab_gen_tcp(g, 0, c + 6, tcp[i], RESP, ACK | PSH, AUTO, AUTO, 30,
+                     "data");
+        ftab_gen_tcp(g, 1, c + 7, tcp[i], ORIG, RST, AUTO, AUTO, 0,
+                     "RST in window");
+        ftab_gen_tcp(g, 0, c + 9, tcp[i], RESP, ACK, AUTO, AUTO, 0,
+                     "ACK after the RST");
+        c += 12;
+    }
+
+    /* Two flows interleaved in every port slot */
+    c = round_at(g, c);
+    ftab_gen_tcp(g, 0, c, tcp[0], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN on a closed entry restarts it");
+    ftab_gen_tcp(g, 1, c + 1, tcp[1], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN on a closed entry restarts it");
+    ftab_gen_tcp(g, 0, c + 3, tcp[0], RESP, SYN | ACK, AUTO, AUTO, 0,
+                 "SYN+ACK");
+    ftab_gen_tcp(g, 1, c + 4, tcp[1], RESP, SYN | ACK, AUTO, AUTO, 0,
+                 "SYN+ACK");
+    ftab_gen_tcp(g, 0, c + 6, tcp[1], ORIG, ACK, AUTO, AUTO, 0, "ACK");
+    ftab_gen_tcp(g, 1, c + 7, tcp[0], ORIG, ACK, AUTO, AUTO, 0, "ACK");
+    c += 12;
+
+    /* UDP and echo in consecutive slots */
+    for (i = 0; i < 4; i++) {
+        c = round_at(g, c);
+        ftab_gen_datagram(g, 0, c, udp[i], ORIG, 10, "first datagram");
+        ftab_gen_datagram(g, 1, c + 1, udp[i], RESP, 10,
+                          "reply in the next cycle");
+        ftab_gen_datagram(g, 0, c + 3, udp[i], ORIG, 10, "datagram");
+        c += 6;
+    }
+    for (i = 0; i < 2; i++) {
+        c = round_at(g, c);
+        ftab_gen_datagram(g, 1, c + 1, echo[i], ORIG, 8, "echo request");
+        ftab_gen_datagram(g, 0, c + 3, echo[i], RESP, 8,
+                          "echo reply two cycles later");
+        ftab_gen_datagram(g, 1, c + 4, echo[i], ORIG, 8, "echo request");
+        c += 6;
+    }
+
+    /* RST removes and the other side's SYN creates in the next cycle */
+    c = handshake(g, round_at(g, c), both, 0) + 3;
+    c = round_at(g, c);
+    ftab_gen_tcp(g, 0, c, both, ORIG, RST, AUTO, AUTO, 0, "RST in window");
+    g->flows[both].next[RESP] += 1000;
+    ftab_gen_tcp(g, 1, c + 1, both, RESP, SYN, AUTO, AUTO, 0,
+                 "SYN from the other side in the next cycle");
+    ftab_gen_tcp(g, 0, c + 3, both, ORIG, SYN | ACK, AUTO, AUTO, 0,
+                 "SYN+ACK from the first originator");
+    c += 6;
+
+    /* Host commands next to packets of the same key */
+    m = host_at(g, c + 6);
+    ftab_gen_tcp(g, 0, m - 2, tcp[2], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN two cycles before a query");
+    ftab_gen_tcp(g, 1, m - 1, tcp[2], RESP, SYN | ACK, AUTO, AUTO, 0,
+                 "SYN+ACK just before a query");
+    ftab_gen_host(g, FTAB_OP_QUERY, tcp[2], NULL, 0, 0, 0, m,
+                  "query right after two packets");
+
+    m = host_at(g, m);
+    ftab_gen_host(g, FTAB_OP_INSERT, udp[0], NULL, ARD_ST_UDP_NEW, 5000000,
+                  4000, m, "insert over a live entry");
+    ftab_gen_datagram(g, 0, m + 1, udp[0], RESP, 10,
+                      "reply right after the insert");
+    ftab_gen_datagram(g, 1, m + 2, udp[0], ORIG, 10,
+                      "datagram two cycles after the insert");
+
+    m = host_at(g, m);
+    ftab_gen_host(g, FTAB_OP_DELETE, udp[1], NULL, 0, 0, 0, m, "delete");
+    ftab_gen_datagram(g, 0, m + 1, udp[1], RESP, 10,
+                      "reply right after the delete");
+    ftab_gen_datagram(g, 1, m + 2, udp[1], ORIG, 10,
+                      "datagram two cycles after the delete");
+
+    m = host_at(g, m);
+    ftab_gen_datagram(g, 1, m - 1, udp[2], ORIG, 10,
+                      "datagram just before a delete");
+    ftab_gen_host(g, FTAB_OP_DELETE, udp[2], NULL, 0, 0, 0, m,
+                  "delete right after a datagram");
+    ftab_gen_datagram(g, 0, m + 1, udp[2], ORIG, 10,
+                      "datagram right after the delete");
+
+    m = host_at(g, m);
+    ftab_gen_host(g, FTAB_OP_INSERT, tcp[5], NULL, ARD_ST_ESTABLISHED,
+                  8000000, 4001, m, "insert of a removed TCP flow");
+    ftab_gen_tcp(g, 0, m + 1, tcp[5], RESP, ACK, AUTO, AUTO, 0,
+                 "first packet from one side fills its record");
+    ftab_gen_tcp(g, 1, m + 2, tcp[5], ORIG, ACK | PSH, AUTO, AUTO, 50,
+                 "first packet from the other side");
+    ftab_gen_tcp(g, 0, m + 4, tcp[5], RESP, ACK, AUTO, AUTO, 0, "ACK");
+    m = host_at(g, m);
+    ftab_gen_host(g, FTAB_OP_QUERY, tcp[5], NULL, 0, 0, 0, m, "query");
+
+    /* The second operation of a flow 1 to 30 cycles after the first,
+     * across every stage of the read-modify-write pipeline */
+    c = m + 3;
+    for (i = 1; i <= DISTANCES; i++) {
+        int flow = distance[i - 1][0];
+        int tflow = distance[i - 1][1];
+        uint64_t second;
+        unsigned kind;
+        char note[64];
+
+        c = round_at(g, host_at(g, c) - 2);
+        second = c + i;
+        kind = (unsigned)(second % 3);
+        snprintf(note, sizeof(note), "%u cycles after the first", i);
+        ftab_gen_datagram(g, 0, c, flow, ORIG, 10, "first datagram");
+        ftab_gen_tcp(g, 1, c + 1, tflow, ORIG, SYN, AUTO, AUTO, 0, "SYN");
+        if (kind == ARD_SLOT_MAINT) {
+            ftab_gen_host(g, FTAB_OP_QUERY, flow, NULL, 0, 0, 0, second,
+                          note);
+        } else {
+            ftab_gen_datagram(g, kind, second, flow, RESP, 10, note);
+            if (second + 1 >= g->port_free[kind ^ 1] &&
+                (second + 1) % 3 != ARD_SLOT_MAINT)
+                ftab_gen_tcp(g, (unsigned)((second + 1) % 3), second + 1,
+                             tflow, RESP, SYN | ACK, AUTO, AUTO, 0, note);
+        }
+        c = second + 60;
+    }
+    ftab_ref_finish(c + 60);
+}
+
+/* New flows into one bucket back to back, until all four are full */
+
+static void seq_bucket(ftab_gen *g)
+{
+    int f[40];
+    ard_rule rule;
+    uint8_t low[16];
+    uint8_t high[16];
+    ftab_cfg cfg = g->cfg;
+    uint64_t c;
+    uint64_t m;
+    unsigned i;
+
+    if (shared_flows(g, 0, ARD_PROTO_TCP, 40, f) != 40)
+        return;
+
+    /* Flows 16 to 31 have rules of their own; the others share rule A
+     * (every low endpoint) and the answers share rule C */
+    for (i = 16; i < 32; i++)
+        g->flows[f[i]].rule_id[ORIG] =
+            ftab_gen_rule_exact(g, f[i], ORIG, ARD_ACT_CREATE);
+    memset(low, 0, sizeof(low));
+    memset(high, 0, sizeof(high));
+    high[0] = 0x80;
+    ftab_gen_rule_address(&rule, 0, low, 1, ARD_ACT_CREATE);
+    rule.src.len = 2;
+    ftab_gen_rule_add(g, &rule);
+    ftab_gen_rule_address(&rule, 0, high, 1, ARD_ACT_CHECK);
+    rule.src.len = 2;
+    ftab_gen_rule_add(g, &rule);
+    c = ftab_gen_commit(g, 0, g->start + 3) + 60;
+
+    /* 32 SYNs in consecutive port slots fill the four buckets */
+    c = round_at(g, c);
+    for (i = 0; i < 32; i++)
+        ftab_gen_tcp(g, i & 1, c + 3 * (i / 2) + (i & 1), f[i], ORIG, SYN,
+                     AUTO, AUTO, 0, "SYN into the shared buckets");
+    c += 48;
+    ftab_gen_tcp(g, 0, c, f[32], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN with all four buckets full");
+    ftab_gen_tcp(g, 1, c + 1, f[33], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN with all four buckets full");
+    c += 3;
+    for (i = 0; i < 32; i++)
+        ftab_gen_tcp(g, (i & 1) ^ 1, c + 3 * (i / 2) + ((i & 1) ^ 1), f[i],
+                     RESP, SYN | ACK, AUTO, AUTO, 0, "SYN+ACK");
+    c += 51;
+
+    /* Host view of the full buckets */
+    m = host_at(g, c);
+    m = ftab_gen_host(g, FTAB_OP_INSERT, f[34], NULL, ARD_ST_ESTABLISHED,
+                      60000000, 9, m, "insert with all four buckets full");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, f[5], NULL, 0, 0, 0, m, "query");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, f[6], NULL, ARD_ST_ESTABLISHED,
+                      60000000, 9, m, "insert of a held key, buckets full");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, f[6], NULL, 0, 0, 0, m, "query");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, f[34], NULL, 0, 0, 0, m, "query");
+
+    /* Collision action drop, with no packet in flight at the change */
+    c = m + 60;
+    cfg.collision_fwd = 0;
+    ftab_gen_config(g, &cfg, c);
+    c = round_at(g, c + 3);
+    ftab_gen_tcp(g, 0, c, f[32], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN with all buckets full, collision action drop");
+    ftab_gen_tcp(g, 1, c + 1, f[35], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN with all buckets full, collision action drop");
+
+    /* A removal frees a way for the SYN in the next cycle */
+    c = round_at(g, c + 3);
+    ftab_gen_tcp(g, 0, c, f[7], ORIG, RST, AUTO, AUTO, 0, "RST in window");
+    ftab_gen_tcp(g, 1, c + 1, f[32], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN right after a removal");
+    ftab_gen_tcp(g, 0, c + 3, f[33], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN with the freed way taken");
+    m = host_at(g, c + 3);
+    ftab_gen_host(g, FTAB_OP_DELETE, f[8], NULL, 0, 0, 0, m, "delete");
+    ftab_gen_tcp(g, 0, m + 1, f[33], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN right after a delete");
+    ftab_gen_tcp(g, 1, m + 2, f[35], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN with the freed way taken");
+
+    /* Flushing rule A frees its ways; new SYNs go to the emptiest
+     * bucket */
+    m = ftab_gen_flush(g, 16, m + 60);
+    c = round_at(g, m + 1);
+    for (i = 0; i < 6; i++)
+        ftab_gen_tcp(g, i & 1, c + 3 * (i / 2) + (i & 1), f[34 + i], ORIG,
+                     SYN, AUTO, AUTO, 0, "SYN after the flush");
+    c += 12;
+    for (i = 0; i < 8; i++)
+        ftab_gen_tcp(g, i & 1, c + 3 * (i / 2) + (i & 1), f[i], RESP, ACK,
+                     AUTO, AUTO, 0, "ACK on a flushed entry");
+    c += 15;
+    for (i = 16; i < 24; i++)
+        ftab_gen_tcp(g, i & 1, c + 3 * ((i - 16) / 2) + (i & 1), f[i], ORIG,
+                     ACK, AUTO, AUTO, 0, "ACK on a kept entry");
+    c += 15;
+    m = host_at(g, c);
+    for (i = 0; i < 4; i++)
+        m = ftab_gen_host(g, FTAB_OP_QUERY, f[34 + i], NULL, 0, 0, 0, m,
+                          "query");
+    ftab_ref_finish(m + 60);
+}
+
+/* Window checks across the sequence wrap, one probe per fresh flow */
+
+typedef struct probe {
+    const char *what;
+    unsigned from;
+    unsigned flags;
+    int edge;          /* which boundary, see probe_values */
+    int offset;
+    unsigned stage;    /* packets before the probe: 1, 2 or 3 */
+} probe;
+
+enum {
+    EDGE_C1,
+    EDGE_C2,
+    EDGE_C3,
+    EDGE_C4,
+    EDGE_HANDSHAKE
+};
+
+typedef struct window_set {
+    uint32_t isn[2];
+    uint16_t syn_win[2];
+    uint16_t ack_win;
+    unsigned scale[2];
+} window_set;
+
+/* Sequence and acknowledgment values at the probe's boundary after the
+ * three-packet handshake of probe_flow */
+static void probe_values(const window_set *w, const probe *p, uint32_t *seq,
+                         uint32_t *ack)
+{
+    uint32_t end[2];
+    uint32_t maxwin[2];
+    uint32_t maxend[2];
+    uint32_t ack_wins = (uint32_t)w->ack_win << w->scale[ORIG];
+    unsigned s = p->from;
+    unsigned r = s ^ 1;
+
+    end[ORIG] = w->isn[ORIG] + 1;
+    end[RESP] = w->isn[RESP] + 1;
+    maxwin[ORIG] = w->syn_win[ORIG] > ack_wins ? w->syn_win[ORIG] : ack_wins;
+    maxwin[RESP] = w->syn_win[RESP];
+    maxend[ORIG] = end[ORIG] + (w->syn_win[RESP] > w->syn_win[ORIG]
+                                    ? w->syn_win[RESP]
+                                    : w->syn_win[ORIG]);
+    maxend[RESP] = end[RESP] + (ack_wins > w->syn_win[RESP]
+                                    ? ack_wins
+                                    : w->syn_win[RESP]);
+    *seq = end[s];
+    *ack = end[r];
+    switch (p->edge) {
+    case EDGE_C1:
+        *seq = maxend[s] + (uint32_t)p->offset;
+        break;
+    case EDGE_C2:
+        *seq = end[s] - maxwin[r] + (uint32_t)p->offset;
+        break;
+    case EDGE_C3:
+        *ack = end[r] + (uint32_t)p->offset;
+        break;
+    case EDGE_C4:
+        *ack = end[r] - (maxwin[s] ? maxwin[s] : 66000) + (uint32_t)p->offset;
+        break;
+    default:
+        *ack = end[r] + (uint32_t)p->offset;
+        break;
+    }
+}
+
+static uint64_t probe_flow(ftab_gen *g, uint64_t c, const window_set *w,
+                           const probe *p)
+{
+    int flow = new_flow(g, (unsigned)(c / 3) & 1, ARD_PROTO_TCP);
+    ftab_flow *f = &g->flows[flow];
+    uint32_t seq;
+    uint32_t ack;
+    char note[96];
+
+    flow_rules(g, flow, ARD_ACT_CREATE, ARD_ACT_CHECK);
+    f->next[ORIG] = w->isn[ORIG];
+    f->next[RESP] = w->isn[RESP];
+    f->win[ORIG] = w->syn_win[ORIG];
+    f->win[RESP] = w->syn_win[RESP];
+    f->wscale[ORIG] = w->scale[ORIG];
+    f->wscale[RESP] = w->scale[RESP];
+    probe_values(w, p, &seq, &ack);
+
+    c = round_at(g, c);
+    ftab_gen_tcp(g, 0, c, flow, ORIG, SYN, AUTO, AUTO, 0, "SYN");
+    if (p->stage >= 2)
+        ftab_gen_tcp(g, 1, c + 1, flow, RESP, SYN | ACK, AUTO, AUTO, 0,
+                     "SYN+ACK");
+    f->win[ORIG] = w->ack_win;
+    if (p->stage >= 3)
+        ftab_gen_tcp(g, 0, c + 3, flow, ORIG, ACK, AUTO, AUTO, 0, "ACK");
+    snprintf(note, sizeof(note), "%s, offset %d", p->what, p->offset);
+    ftab_gen_tcp(g, 1 ^ (p->from == ORIG), c + 4 + (p->from == ORIG ? 2 : 0),
+                 flow, p->from, p->flags, seq, ack, 0, note);
+    return c + 9;
+}
+
+static const probe probes[] = {
+    {"sequence at C1 limit", ORIG, ACK | PSH, EDGE_C1, 0, 3},
+    {"sequence at C1 limit", RESP, ACK | PSH, EDGE_C1, 0, 3},
+    {"sequence at C2 limit", ORIG, ACK | PSH, EDGE_C2, 0, 3},
+    {"sequence at C2 limit", RESP, ACK | PSH, EDGE_C2, 0, 3},
+    {"ack at C3 limit", ORIG, ACK, EDGE_C3, 0, 3},
+    {"ack at C3 limit", RESP, ACK, EDGE_C3, 0, 3},
+    {"ack at C4 limit", ORIG, ACK, EDGE_C4, 0, 3},
+    {"ack at C4 limit", RESP, ACK, EDGE_C4, 0, 3},
+    {"RST at C1 limit", ORIG, RST, EDGE_C1, 0, 3},
+    {"RST at C1 limit", RESP, RST | ACK, EDGE_C1, 0, 3},
+    {"RST at C2 limit", ORIG, RST, EDGE_C2, 0, 3},
+    {"RST at C2 limit", RESP, RST, EDGE_C2, 0, 3},
+    {"FIN at C1 limit", ORIG, FIN | ACK, EDGE_C1, 0, 3},
+    {"ACK that opens the flow", ORIG, ACK, EDGE_HANDSHAKE, 0, 2},
+    {"RST in SYN_RECV at C1 limit", RESP, RST, EDGE_C1, 0, 2},
+};
+
+static void window_probes(ftab_gen *g, uint64_t *c, const window_set *w)
+{
+    unsigned i;
+    int offset;
+
+    for (i = 0; i < sizeof(probes) / sizeof(probes[0]); i++) {
+        for (offset = -1; offset <= 1; offset++) {
+            probe p = probes[i];
+
+            p.offset = offset;
+            *c = probe_flow(g, *c, w, &p);
+        }
+    }
+}
+
+static void seq_wrap(ftab_gen *g)
+{
+    static const window_set sets[] = {
+        /* Limits past 2^32 on both sides */
+        {{0xFFFFF800u, 0xFFFFFA00u}, {1000, 3000}, 500, {2, 3}},
+        /* Scaled windows, the ACK window larger than both SYN windows */
+        {{0xFFFFFFF0u, 0x7FFFFF00u}, {65535, 200}, 40000, {14, 0}},
+        /* Limits around 2^31 */
+        {{0x7FFFFC00u, 0x00000010u}, {4096, 4096}, 1, {7, 7}},
+    };
+    int flow;
+    uint64_t c;
+    unsigned i;
+
+    c = ftab_gen_commit(g, 0, g->start + 3) + 60;
+    for (i = 0; i < sizeof(sets) / sizeof(sets[0]); i++)
+        window_probes(g, &c, &sets[i]);
+
+    /* A conversation whose sequence numbers cross zero, closed by FINs */
+    flow = new_flow(g, 1, ARD_PROTO_TCP);
+    flow_rules(g, flow, ARD_ACT_CREATE, ARD_ACT_CHECK);
+    g->flows[flow].next[ORIG] = 0xFFFFF000u;
+    g->flows[flow].next[RESP] = 0xFFFFFE00u;
+    g->flows[flow].wscale[ORIG] = 15;
+    g->flows[flow].wscale[RESP] = 1;
+    c = handshake(g, round_at(g, c), flow, 0) + 3;
+    for (i = 0; i < 60; i++) {
+        c = round_at(g, c);
+        ftab_gen_tcp(g, i & 1, c + (i & 1), flow, i % 3 ? ORIG : RESP,
+                     ACK | PSH, AUTO, AUTO, 90, "data across the wrap");
+        c += 3;
+    }
+    c = round_at(g, c);
+    ftab_gen_tcp(g, 0, c, flow, ORIG, FIN | ACK, AUTO, AUTO, 0, "FIN");
+    ftab_gen_tcp(g, 1, c + 1, flow, RESP, FIN | ACK, AUTO, AUTO, 0, "FIN");
+    ftab_gen_tcp(g, 0, c + 3, flow, ORIG, ACK, AUTO, AUTO, 0, "last ACK");
+    ftab_gen_tcp(g, 1, c + 4, flow, RESP, ACK, AUTO, AUTO, 0, "last ACK");
+    ftab_gen_tcp(g, 0, c + 6, flow, ORIG, FIN | ACK,
+                 g->flows[flow].next[ORIG] - 1, AUTO, 0,
+                 "FIN again on the closed entry");
+    ftab_ref_finish(c + 60);
+}
+
+/* Host insert, query and delete, with EXISTS and TABLE_FULL */
+
+static void seq_host(ftab_gen *g)
+{
+    int full[34];
+    int tcp[3];
+    int udp;
+    int echo[2];
+    ard_flow_key key;
+    uint64_t m;
+    uint64_t c;
+    unsigned i;
+
+    for (i = 0; i < 3; i++) {
+        tcp[i] = new_flow(g, i == 2, ARD_PROTO_TCP);
+        flow_rules(g, tcp[i], ARD_ACT_CHECK, ARD_ACT_CHECK);
+    }
+    udp = new_flow(g, 0, ARD_PROTO_UDP);
+    flow_rules(g, udp, ARD_ACT_CHECK, ARD_ACT_CHECK);
+    echo[0] = new_flow(g, 0, ARD_PROTO_ICMP);
+    echo[1] = new_flow(g, 1, ARD_PROTO_ICMPV6);
+    for (i = 0; i < 2; i++)
+        flow_rules(g, echo[i], ARD_ACT_CHECK, ARD_ACT_CHECK);
+    shared_flows(g, 1, ARD_PROTO_UDP, 34, full);
+    m = ftab_gen_commit(g, 0, g->start + 3) + 60;
+
+    /* Insert, query, insert again, delete */
+    m = ftab_gen_host(g, FTAB_OP_QUERY, tcp[0], NULL, 0, 0, 0, m,
+                      "query before any insert");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, tcp[0], NULL, ARD_ST_ESTABLISHED,
+                      30000000, 12, m, "insert");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, tcp[0], NULL, 0, 0, 0, m, "query");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, tcp[0], NULL, ARD_ST_CLOSING, 1000,
+                      4100, m + 900, "insert of a held key");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, tcp[0], NULL, 0, 0, 0, m + 450,
+                      "query a microsecond later");
+    m = ftab_gen_host(g, FTAB_OP_DELETE, tcp[0], NULL, 0, 0, 0, m, "delete");
+    m = ftab_gen_host(g, FTAB_OP_DELETE, tcp[0], NULL, 0, 0, 0, m,
+                      "delete of a removed key");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, tcp[0], NULL, 0, 0, 0, m,
+                      "query of a removed key");
+
+    /* The originator as the high endpoint: the entry's ORIG is side 1 */
+    key = g->flows[tcp[1]].key;
+    memcpy(key.src, g->flows[tcp[1]].key.dst, 16);
+    memcpy(key.dst, g->flows[tcp[1]].key.src, 16);
+    key.sport = g->flows[tcp[1]].key.dport;
+    key.dport = g->flows[tcp[1]].key.sport;
+    m = ftab_gen_host(g, FTAB_OP_INSERT, tcp[1], &key, ARD_ST_SYN_RECV,
+                      2000000, 13, m, "insert from the high endpoint");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, tcp[1], NULL, 0, 0, 0, m,
+                      "query from the low endpoint");
+    c = round_at(g, m + 3);
+    ftab_gen_tcp(g, 0, c, tcp[1], RESP, ACK, AUTO, AUTO, 0,
+                 "ACK from the host's originator");
+    ftab_gen_tcp(g, 1, c + 1, tcp[1], ORIG, ACK | PSH, AUTO, AUTO, 30,
+                 "data from the other side");
+
+    /* Each protocol's states */
+    m = ftab_gen_host(g, FTAB_OP_INSERT, tcp[2], NULL, ARD_ST_CLOSED, 1000,
+                      14, c + 6, "insert IPv6 TCP CLOSED");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, udp, NULL, ARD_ST_UDP_REPLIED,
+                      3600000000u, 15, m, "insert UDP REPLIED");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, echo[0], NULL, ARD_ST_ICMP_NEW,
+                      5000, 16, m, "insert echo");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, echo[1], NULL, ARD_ST_ICMP_REPLIED,
+                      5000, 17, m, "insert ICMPv6 echo");
+    c = round_at(g, m + 3);
+    ftab_gen_tcp(g, 0, c, tcp[2], ORIG, ACK, AUTO, AUTO, 0,
+                 "ACK on a host CLOSED entry");
+    ftab_gen_datagram(g, 1, c + 1, udp, RESP, 10, "reply on a host entry");
+    ftab_gen_datagram(g, 0, c + 3, echo[0], RESP, 8, "reply on a host entry");
+    ftab_gen_datagram(g, 1, c + 4, echo[1], ORIG, 8,
+                      "request on a host entry");
+    for (i = 0; i < 4; i++)
+        m = ftab_gen_host(g, FTAB_OP_QUERY, i ? (i == 1 ? udp : echo[i - 2])
+                                              : tcp[2],
+                          NULL, 0, 0, 0, c + 6, "query");
+
+    /* Commands the command check refuses never reach the table */
+    m = ftab_gen_host(g, FTAB_OP_INSERT, udp, NULL, ARD_ST_ESTABLISHED,
+                      5000, 1, m, "UDP key with a TCP state");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, tcp[1], NULL, ARD_ST_ESTABLISHED,
+                      999, 1, m, "timeout below the range");
+
+    /* Fill the shared buckets from the host, then one more */
+    for (i = 0; i < 33; i++)
+        m = ftab_gen_host(g, FTAB_OP_INSERT, full[i], NULL, ARD_ST_UDP_NEW,
+                          60000000, 100 + i, m, "insert into shared buckets");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, full[32], NULL, 0, 0, 0, m,
+                      "query of the key that did not fit");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, full[3], NULL, ARD_ST_UDP_REPLIED,
+                      70000000, 200, m, "insert of a held key, buckets full");
+    for (i = 0; i < 32; i += 5)
+        m = ftab_gen_host(g, FTAB_OP_QUERY, full[i], NULL, 0, 0, 0, m,
+                          "query in the full buckets");
+    m = ftab_gen_host(g, FTAB_OP_DELETE, full[9], NULL, 0, 0, 0, m,
+                      "delete in the full buckets");
+    c = round_at(g, m + 1);
+    ftab_gen_datagram(g, 0, c, full[9], ORIG, 10, "datagram after delete");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, full[33], NULL, ARD_ST_UDP_NEW,
+                      60000000, 300, m, "insert into the freed way");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, full[32], NULL, ARD_ST_UDP_NEW,
+                      60000000, 301, m, "insert with the buckets full again");
+    c = round_at(g, m + 3);
+    for (i = 0; i < 6; i++)
+        ftab_gen_datagram(g, i & 1, c + 3 * (i / 2) + (i & 1), full[i * 5],
+                          (i & 2) ? RESP : ORIG, 10,
+                          "datagram on a host entry");
+    ftab_ref_finish(c + 80);
+}
+
+/* Flush marks and revalidation under both banks' generations */
+
+/* Flow from a chosen source address, the rest random */
+static int flow_from(ftab_gen *g, unsigned fam, unsigned proto,
+                     const uint8_t *src)
+{
+    ard_flow_key key;
+
+    ftab_keys_random(fam, proto, &g->rand, &key);
+    memcpy(key.src, src, 16);
+    return ftab_gen_flow(g, &key);
+}
+
+static uint64_t touch(ftab_gen *g, unsigned port, uint64_t c, int flow,
+                      unsigned from, const char *note)
+{
+    if (g->flows[flow].key.proto == ARD_PROTO_TCP)
+        return ftab_gen_tcp(g, port, c, flow, from, ACK | PSH, AUTO, AUTO, 8,
+                            note);
+    return ftab_gen_datagram(g, port, c, flow, from, 8, note);
+}
+
+/* Rules of the flush sequence: sources A, B, C and R0 to R7 create or
+ * check by the actions given, and every answer is checked */
+typedef struct flush_policy {
+    uint8_t src[11][16];
+    unsigned action[11];
+} flush_policy;
+
+static void flush_rules(ftab_gen *g, const flush_policy *p)
+{
+    ard_rule rule;
+    unsigned i;
+
+    ftab_gen_rules_clear(g);
+    for (i = 0; i < 11; i++) {
+        ftab_gen_rule_address(&rule, 0, p->src[i], 1, p->action[i]);
+        ftab_gen_rule_add(g, &rule);
+    }
+    for (i = 0; i < 11; i++) {
+        ftab_gen_rule_address(&rule, 0, p->src[i], 0, ARD_ACT_CHECK);
+        ftab_gen_rule_add(g, &rule);
+    }
+}
+
+static void seq_flush(ftab_gen *g)
+{
+    flush_policy policy;
+    int a[5];
+    int b[4];
+    int ovl[3];
+    int r[8];
+    int keep;
+    ard_ovl_rule overlay;
+    uint64_t c;
+    uint64_t m;
+    unsigned i;
+    unsigned round;
+
+    /* Sources: 0 A, 1 B, 2 C (overlay), 3..10 R0..R7 */
+    memset(&policy, 0, sizeof(policy));
+    for (i = 0; i < 11; i++) {
+        policy.src[i][0] = (uint8_t)(10 + i);
+        policy.src[i][3] = 1;
+        policy.action[i] = ARD_ACT_CREATE;
+    }
+    for (i = 0; i < 5; i++)
+        a[i] = flow_from(g, 0, i & 1 ? ARD_PROTO_UDP : ARD_PROTO_TCP,
+                         policy.src[0]);
+    for (i = 0; i < 4; i++)
+        b[i] = flow_from(g, 0, i & 1 ? ARD_PROTO_UDP : ARD_PROTO_TCP,
+                         policy.src[1]);
+    for (i = 0; i < 3; i++)
+        ovl[i] = flow_from(g, 0, ARD_PROTO_UDP, policy.src[2]);
+    for (i = 0; i < 8; i++)
+        r[i] = flow_from(g, 0, i & 1 ? ARD_PROTO_UDP : ARD_PROTO_TCP,
+                         policy.src[3 + i]);
+    keep = flow_from(g, 0, ARD_PROTO_UDP, policy.src[10]);
+    flush_rules(g, &policy);
+    c = ftab_gen_commit(g, 0, g->start + 3) + 60;
+
+    /* Overlay slot 3 creates flows from C under rule 4099 */
+    memset(&overlay, 0, sizeof(overlay));
+    ftab_gen_rule_address(&overlay.rule, 0, policy.src[2], 1, ARD_ACT_CREATE);
+    overlay.valid = 1;
+    ftab_ref_overlay(3, &overlay, c);
+
+    /* Entries under A, B, C and R */
+    c = round_at(g, c + 3);
+    for (i = 0; i < 4; i++) {
+        c = handshake(g, c, a[i], 0) + 3;
+        c = handshake(g, c, b[i], 1) + 3;
+    }
+    for (i = 0; i < 3; i++)
+        c = ftab_gen_datagram(g, i & 1, c + 1, ovl[i], ORIG, 8, "create");
+    for (i = 0; i < 8; i++)
+        c = handshake(g, c + 1, r[i], i & 1) + 3;
+    c = ftab_gen_datagram(g, 0, c + 1, keep, ORIG, 8, "create");
+
+    /* Packets of A in the slots around the flush of A */
+    m = host_at(g, c + 6);
+    ftab_gen_flush(g, 0, m);
+    touch(g, 0, m - 2, a[0], ORIG, "two cycles before the flush");
+    touch(g, 1, m - 1, a[1], RESP, "just before the flush");
+    touch(g, 0, m + 1, a[2], RESP, "just after the flush");
+    touch(g, 1, m + 2, a[3], ORIG, "two cycles after the flush");
+    c = round_at(g, m + 3);
+    for (i = 0; i < 4; i++) {
+        touch(g, 0, c, a[i], RESP, "answer on a flushed entry");
+        touch(g, 1, c + 1, b[i], RESP, "answer on an entry of another rule");
+        c += 3;
+    }
+    c = handshake(g, round_at(g, c), a[4], 0) + 3;
+    m = ftab_gen_host(g, FTAB_OP_QUERY, a[0], NULL, 0, 0, 0, g->host_free,
+                      "query of a flushed entry");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, a[4], NULL, 0, 0, 0, m,
+                      "query of an entry made after the flush");
+
+    /* Second flush, of B: entries made before the first flush carry the
+     * old mark until the sweep rewrites it */
+    m = ftab_gen_flush(g, 1, m);
+    c = round_at(g, m + 1);
+    for (i = 0; i < 4; i++) {
+        touch(g, 0, c, b[i], RESP, "answer after the flush of B");
+        touch(g, 1, c + 1, a[4], RESP, "answer on the A entry made later");
+        c += 3;
+    }
+
+    /* Flush of the overlay rule */
+    m = ftab_gen_flush(g, ARD_OVL_BASE + 3, m);
+    c = round_at(g, m + 1);
+    for (i = 0; i < 3; i++)
+        c = touch(g, i & 1, c + 1, ovl[i], RESP, "answer after the flush of "
+                                                 "the overlay rule");
+
+    /* A host entry under R2 for revalidation by a check rule */
+    m = ftab_gen_host(g, FTAB_OP_DELETE, r[2], NULL, 0, 0, 0, m, "delete");
+    m = ftab_gen_host(g, FTAB_OP_INSERT, r[2], NULL,
+                      g->flows[r[2]].key.proto == ARD_PROTO_TCP
+                          ? ARD_ST_ESTABLISHED
+                          : ARD_ST_UDP_REPLIED,
+                      90000000, 4200, m, "host entry");
+
+    /* Revalidating commit with new actions, packets in every slot
+     * around the flip */
+    policy.action[3 + 1] = ARD_ACT_CHECK;
+    policy.action[3 + 2] = ARD_ACT_CHECK;
+    policy.action[3 + 3] = ARD_ACT_ALLOW;
+    policy.action[3 + 4] = ARD_ACT_DENY;
+    flush_rules(g, &policy);
+    g->rules[11 + 3 + 6].action = ARD_ACT_DENY;
+    c = round_at(g, m + 6);
+    ftab_gen_commit(g, 1, c + 6);
+    for (round = 0; round < 2; round++) {
+        for (i = 0; i < 8; i++) {
+            unsigned from = (i == 5 || i == 6) && round == 0 ? RESP : ORIG;
+
+            touch(g, (i & 1), c + 3 * (i / 2) + (i & 1) + 12 * round, r[i],
+                  from, "around a revalidating commit");
+        }
+    }
+    c += 30;
+    m = host_at(g, c);
+    m = ftab_gen_host(g, FTAB_OP_QUERY, r[5], NULL, 0, 0, 0, m,
+                      "query after a stale answer");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, r[1], NULL, 0, 0, 0, m,
+                      "query after revalidation removed the entry");
+
+    /* Plain commit back to the other bank, same generation */
+    c = round_at(g, m + 3);
+    ftab_gen_commit(g, 0, c + 4);
+    for (i = 0; i < 8; i++)
+        touch(g, i & 1, c + 3 * (i / 2) + (i & 1), r[i], ORIG,
+              "around a plain commit");
+    c += 15;
+
+    /* Three more revalidating commits, one sweep apart, bring G back to
+     * the untouched entry's generation at creation; only the sweeps'
+     * rewrite keeps it stale */
+    for (round = 0; round < 3; round++) {
+        c = ftab_gen_commit(g, 1, c + 3);
+        touch(g, 0, round_at(g, c + 1), r[0], ORIG, "revalidated by create");
+        c += 6;
+    }
+    policy.action[10] = ARD_ACT_CHECK;
+    flush_rules(g, &policy);
+    c = ftab_gen_commit(g, 0, c + 3);
+    touch(g, 0, round_at(g, c + 1), keep, RESP,
+          "answer on an entry untouched for four generations");
+    touch(g, 1, round_at(g, c + 1) + 1, keep, ORIG,
+          "stale entry under a check rule");
+    ftab_ref_finish(c + 80);
+}
+
+/* The scanner removing expired and flushed entries, and scanner steps
+ * next to packets of the bucket they rewrite */
+
+static unsigned table0_bucket(ftab_gen *g, int flow)
+{
+    unsigned bucket[ARD_FT_TABLES];
+
+    ftab_ref_buckets(&g->flows[flow].key, g->cfg.salt0, g->cfg.salt1,
+                     bucket);
+    return bucket[0];
+}
+
+static void seq_scan(ftab_gen *g)
+{
+    flush_policy policy;
+    int udp[12];
+    int fl[6];
+    int live[3];
+    int pair[4];
+    uint32_t t0;
+    uint64_t c;
+    uint64_t m;
+    uint64_t x;
+    unsigned i;
+
+    /* Sources: 0 flushed rule, 1..3 the three live flows, 4 the others */
+    memset(&policy, 0, sizeof(policy));
+    for (i = 0; i < 11; i++) {
+        policy.src[i][0] = (uint8_t)(20 + i);
+        policy.src[i][3] = 7;
+        policy.action[i] = ARD_ACT_CREATE;
+    }
+    for (i = 0; i < 6; i++)
+        fl[i] = flow_from(g, 0, i & 1 ? ARD_PROTO_UDP : ARD_PROTO_TCP,
+                          policy.src[0]);
+    for (i = 0; i < 3; i++)
+        live[i] = flow_from(g, 0, ARD_PROTO_TCP, policy.src[1 + i]);
+    for (i = 0; i < 12; i++)
+        udp[i] = flow_from(g, i & 1, ARD_PROTO_UDP, policy.src[4]);
+    shared_flows(g, 0, ARD_PROTO_TCP, 4, pair);
+    flush_rules(g, &policy);
+    ftab_gen_rule_proto(g, ARD_PROTO_TCP, ARD_ACT_CREATE);
+    ftab_gen_commit(g, 0, g->start + 3);
+
+    /* Everything is seen at t0 */
+    t0 = (uint32_t)(g->start / ARD_TICK_CYCLES) + 2;
+    c = ftab_gen_us_slot(t0, 0);
+    for (i = 0; i < 12; i++)
+        c = ftab_gen_datagram(g, i & 1, c, udp[i], ORIG, 10, "create") + 1;
+    for (i = 0; i < 6; i++)
+        c = touch(g, i & 1, c, fl[i], ORIG, "create under the rule to flush");
+    for (i = 0; i < 3; i++)
+        c = handshake(g, c + 1, live[i], i & 1) + 1;
+    c = ftab_gen_tcp(g, 0, c + 1, pair[0], ORIG, SYN, AUTO, AUTO, 0,
+                     "SYN that will expire");
+
+    /* The flush: the sweep after it removes the flushed entries and
+     * rewrites the mark of the others, one of them next to its packets */
+    m = ftab_gen_flush(g, 0, c + 6);
+    x = ftab_gen_scan_cycle(g, table0_bucket(g, live[0]), m + 3);
+    ftab_gen_tcp(g, 0, x - 2, live[0], ORIG, ACK | PSH, AUTO, AUTO, 40,
+                 "data two cycles before the scanner step of its bucket");
+    ftab_gen_tcp(g, 1, x - 1, live[0], RESP, ACK | PSH, AUTO, AUTO, 50,
+                 "data just before the scanner step of its bucket");
+    ftab_gen_tcp(g, 0, x + 1, live[0], ORIG, ACK | PSH, AUTO, AUTO, 60,
+                 "data just after the scanner step of its bucket");
+    ftab_gen_tcp(g, 1, x + 2, live[0], RESP, ACK, AUTO, AUTO, 0,
+                 "ACK two cycles after the scanner step of its bucket");
+    c = round_at(g, x + 9);
+    for (i = 0; i < 6; i++)
+        c = touch(g, i & 1, c, fl[i], RESP, "answer on a flushed entry") + 1;
+
+    /* Revalidating commit; the sweep after it rewrites stale GEN next
+     * to a packet that revalidates the entry */
+    policy.action[2] = ARD_ACT_CREATE;
+    flush_rules(g, &policy);
+    ftab_gen_rule_proto(g, ARD_PROTO_TCP, ARD_ACT_CREATE);
+    c = ftab_gen_commit(g, 1, g->host_free);
+    x = ftab_gen_scan_cycle(g, table0_bucket(g, live[1]), c + 3);
+    ftab_gen_tcp(g, 0, x - 2, live[1], RESP, ACK, AUTO, AUTO, 0,
+                 "stale answer two cycles before the scanner step");
+    ftab_gen_tcp(g, 1, x - 1, live[1], ORIG, ACK | PSH, AUTO, AUTO, 10,
+                 "revalidated just before the scanner step");
+    ftab_gen_tcp(g, 0, x + 1, live[1], ORIG, ACK | PSH, AUTO, AUTO, 10,
+                 "data just after the scanner step");
+    x = ftab_gen_scan_cycle(g, table0_bucket(g, live[2]), x + 3);
+    ftab_gen_tcp(g, 0, x - 2, live[2], RESP, ACK, AUTO, AUTO, 0,
+                 "stale answer before the scanner step");
+    ftab_gen_tcp(g, 1, x + 1, live[2], RESP, ACK, AUTO, AUTO, 0,
+                 "stale answer after the scanner step");
+
+    /* A plain commit that makes the revalidated flow's rule a check
+     * rule: the entry must still be current */
+    policy.action[2] = ARD_ACT_CHECK;
+    policy.action[3] = ARD_ACT_CHECK;
+    flush_rules(g, &policy);
+    ftab_gen_rule_proto(g, ARD_PROTO_TCP, ARD_ACT_CREATE);
+    c = ftab_gen_commit(g, 0, g->host_free);
+    c = round_at(g, c + 6);
+    ftab_gen_tcp(g, 0, c, live[1], ORIG, ACK, AUTO, AUTO, 0,
+                 "current entry under a check rule");
+    ftab_gen_tcp(g, 1, c + 1, live[2], ORIG, ACK, AUTO, AUTO, 0,
+                 "stale entry under a check rule");
+
+    /* Second flush of the live flow's rule: its entry carries the mark
+     * the sweep gave it, so it is flushed now */
+    m = ftab_gen_flush(g, 1, g->host_free);
+    c = round_at(g, m + 3);
+    ftab_gen_tcp(g, 0, c, live[0], ORIG, ACK, AUTO, AUTO, 0,
+                 "packet after the second flush");
+
+    /* After the timeout the scanner removes the expired entry next to a
+     * SYN that takes its way */
+    x = ftab_gen_scan_cycle(g, table0_bucket(g, pair[0]),
+                            (uint64_t)(t0 + 1001) * ARD_TICK_CYCLES + 300);
+    ftab_gen_tcp(g, 1, x - 1, pair[1], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN just before the scanner removes an expired way");
+    ftab_gen_tcp(g, 0, x + 1, pair[2], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN just after the scanner removes an expired way");
+    ftab_gen_tcp(g, 1, x + 2, pair[3], ORIG, SYN, AUTO, AUTO, 0,
+                 "SYN two cycles after the scanner step");
+    c = round_at(g, x + 6);
+    for (i = 1; i < 4; i++)
+        c = ftab_gen_tcp(g, (i & 1) ^ 1, c, pair[i], RESP, SYN | ACK, AUTO,
+                         AUTO, 0, "SYN+ACK") + 1;
+
+    /* Let a sweep pass over everything that expired */
+    c = (uint64_t)(t0 + 1001 + 10) * ARD_TICK_CYCLES;
+    ftab_gen_host(g, FTAB_OP_QUERY, udp[0], NULL, 0, 0, 0, c,
+                  "query after the sweep");
+    ftab_ref_finish(c + 100);
+}
+
+/* Random operations from both ports and the maintenance slot over a
+ * small population whose keys share buckets */
+
+typedef struct population {
+    int flow[64];
+    unsigned count;
+    unsigned ovl_used[4];
+} population;
+
+static unsigned pick_action(ftab_gen *g)
+{
+    unsigned roll = ftab_gen_below(g, 100);
+
+    if (roll < 45)
+        return ARD_ACT_CREATE;
+    if (roll < 70)
+        return ARD_ACT_CHECK;
+    if (roll < 85)
+        return ARD_ACT_ALLOW;
+    return ARD_ACT_DENY;
+}
+
+/* A fresh rule list: most directions get an exact rule, in a random
+ * order so that rule ids change between policies */
+static void random_rules(ftab_gen *g, const population *p)
+{
+    unsigned order[128];
+    unsigned n = 0;
+    unsigned i;
+
+    ftab_gen_rules_clear(g);
+    for (i = 0; i < 2 * p->count; i++)
+        order[n++] = i;
+    for (i = n; i > 1; i--) {
+        unsigned j = ftab_gen_below(g, i);
+        unsigned t = order[i - 1];
+
+        order[i - 1] = order[j];
+        order[j] = t;
+    }
+    for (i = 0; i < n; i++) {
+        int flow = p->flow[order[i] / 2];
+        unsigned from = order[i] & 1;
+
+        if (ftab_gen_chance(g, 85))
+            ftab_gen_rule_exact(g, flow, from, pick_action(g));
+    }
+}
+
+/* Next packet of a flow's conversation, with some faults mixed in */
+static void random_packet(ftab_gen *g, unsigned port, uint64_t c, int flow)
+{
+    ftab_flow *f = &g->flows[flow];
+    unsigned from = ftab_gen_below(g, 2);
+    unsigned roll = ftab_gen_below(g, 100);
+    unsigned paylen = ftab_gen_chance(g, 50) ? 0 : ftab_gen_below(g, 120);
+
+    if (f->key.proto != ARD_PROTO_TCP) {
+        ftab_gen_datagram(g, port, c, flow, from, paylen, "datagram");
+        return;
+    }
+    if (roll < 4) {
+        ftab_gen_tcp(g, port, c, flow, from, ACK | PSH,
+                     f->next[from] + ftab_gen_below(g, 0x40000000) -
+                         0x20000000u,
+                     AUTO, paylen, "data at a random sequence");
+        return;
+    }
+    if (roll < 7) {
+        ftab_gen_tcp(g, port, c, flow, from, RST, AUTO, AUTO, 0, "RST");
+        f->stage = STAGE_IDLE;
+        return;
+    }
+    if (roll < 9) {
+        ftab_gen_tcp(g, port, c, flow, from, ACK,
+                     AUTO, f->next[from ^ 1] + ftab_gen_below(g, 200000) -
+                               100000u,
+                     0, "ACK of a random value");
+        return;
+    }
+    if (roll < 10) {
+        ftab_gen_tcp(g, port, c, flow, ORIG, SYN, f->next[ORIG] - 1, AUTO, 0,
+                     "SYN again");
+        return;
+    }
+    switch (f->stage) {
+    case STAGE_IDLE:
+        f->next[ORIG] = (uint32_t)ard_rand_next(&g->rand);
+        f->fin[0] = f->fin[1] = 0;
+        ftab_gen_tcp(g, port, c, flow, ORIG, SYN, AUTO, AUTO, 0, "SYN");
+        f->stage = STAGE_SYN;
+        break;
+    case STAGE_SYN:
+        ftab_gen_tcp(g, port, c, flow, RESP, SYN | ACK, AUTO, AUTO, 0,
+                     "SYN+ACK");
+        f->stage = STAGE_SYNACK;
+        break;
+    case STAGE_SYNACK:
+        ftab_gen_tcp(g, port, c, flow, ORIG, ACK, AUTO, AUTO, 0, "ACK");
+        f->stage = STAGE_OPEN;
+        break;
+    case STAGE_OPEN:
+        if (roll < 90) {
+            ftab_gen_tcp(g, port, c, flow, from, ACK | PSH, AUTO, AUTO,
+                         paylen, "data");
+        } else {
+            ftab_gen_tcp(g, port, c, flow, from, FIN | ACK, AUTO, AUTO, 0,
+                         "FIN");
+            f->fin[from] = 1;
+            f->stage = STAGE_CLOSING;
+        }
+        break;
+    default:
+        if (!f->fin[from]) {
+            ftab_gen_tcp(g, port, c, flow, from, FIN | ACK, AUTO, AUTO, 0,
+                         "FIN");
+            f->fin[from] = 1;
+        } else {
+            ftab_gen_tcp(g, port, c, flow, from, ACK, AUTO, AUTO, 0, "ACK");
+            if (f->fin[from ^ 1] && roll < 60)
+                f->stage = STAGE_IDLE;
+        }
+        break;
+    }
+}
+
+static void random_host(ftab_gen *g, const population *p, uint64_t m)
+{
+    int flow = p->flow[ftab_gen_below(g, p->count)];
+    const ftab_flow *f = &g->flows[flow];
+    unsigned roll = ftab_gen_below(g, 100);
+    unsigned state;
+
+    if (roll < 40) {
+        ftab_gen_host(g, FTAB_OP_QUERY, flow, NULL, 0, 0, 0, m, "query");
+        return;
+    }
+    if (roll < 60) {
+        ftab_gen_host(g, FTAB_OP_DELETE, flow, NULL, 0, 0, 0, m, "delete");
+        return;
+    }
+    /* Host TCP entries start open or closing: the opening states wait
+     * for an acknowledgment of an unknown record, which the host case
+     * of the host sequence covers */
+    if (f->key.proto == ARD_PROTO_TCP)
+        state = ARD_ST_ESTABLISHED + ftab_gen_below(g, 3);
+    else if (f->key.proto == ARD_PROTO_UDP)
+        state = ARD_ST_UDP_NEW + ftab_gen_below(g, 2);
+    else
+        state = ARD_ST_ICMP_NEW + ftab_gen_below(g, 2);
+    ftab_gen_host(g, FTAB_OP_INSERT, flow, NULL, state,
+                  1000000 + ftab_gen_below(g, 100000000),
+                  ftab_gen_below(g, 8) + (roll & 1 ? ARD_OVL_BASE : 0), m,
+                  "insert");
+}
+
+/* Population: TCP and UDP keys that share all their buckets, and a few
+ * others of each kind. The same seed gives the same keys. */
+static void random_population(ftab_gen *g, population *p)
+{
+    int shared[54];
+    unsigned i;
+
+    memset(p, 0, sizeof(*p));
+    shared_flows(g, 0, ARD_PROTO_TCP, 48, shared);
+    shared_flows(g, 1, ARD_PROTO_UDP, 6, shared + 48);
+    for (i = 0; i < 54; i++)
+        p->flow[p->count++] = shared[i];
+    for (i = 0; i < 4; i++)
+        p->flow[p->count++] = new_flow(g, 1, ARD_PROTO_TCP);
+    for (i = 0; i < 2; i++)
+        p->flow[p->count++] = new_flow(g, 0, ARD_PROTO_UDP);
+    p->flow[p->count++] = new_flow(g, 0, ARD_PROTO_ICMP);
+    p->flow[p->count++] = new_flow(g, 1, ARD_PROTO_ICMPV6);
+    random_rules(g, p);
+}
+
+static void random_traffic(ftab_gen *g, const population *pop,
+                           uint64_t length)
+{
+    const population p = *pop;
+    uint64_t c;
+    uint64_t end = g->start + length;
+    uint64_t next_host;
+    uint64_t next_commit;
+    uint64_t next_flush;
+    uint64_t next_overlay;
+
+    c = ftab_gen_commit(g, 0, g->start + 3) + 30;
+    next_host = c;
+    next_commit = c + 4000;
+    next_flush = c + 9000;
+    next_overlay = c + 500;
+
+    for (; c < end; c++) {
+        unsigned kind = (unsigned)(c % 3);
+
+        if (kind != ARD_SLOT_MAINT) {
+            if (c >= g->port_free[kind] && ftab_gen_chance(g, 85)) {
+                if (ftab_gen_chance(g, 3))
+                    odd_packet(g, kind, c,
+                               p.flow[ftab_gen_below(g, p.count)],
+                               ftab_gen_below(g, 5));
+                else
+                    random_packet(g, kind, c,
+                                  p.flow[ftab_gen_below(g, p.count)]);
+            }
+            continue;
+        }
+        if (c >= next_commit && c >= g->commit_free) {
+            random_rules(g, &p);
+            ftab_gen_commit(g, ftab_gen_chance(g, 50), c);
+            next_commit = c + 2000 + ftab_gen_below(g, 6000);
+        } else if (c >= next_flush && c >= g->host_free) {
+            ftab_gen_flush(g, ftab_gen_below(g, 2) ? ftab_gen_below(g, 40)
+                                                   : ARD_OVL_BASE +
+                                                         ftab_gen_below(g, 4),
+                           c);
+            next_flush = c + 9000 + ftab_gen_below(g, 9000);
+        } else if (c >= next_host && c >= g->host_free) {
+            random_host(g, &p, c);
+            next_host = c + 48 + ftab_gen_below(g, 400);
+        } else if (c >= next_overlay) {
+            unsigned slot = ftab_gen_below(g, 4);
+
+            ftab_gen_overlay(g, slot,
+                             ftab_gen_chance(g, 20)
+                                 ? -1
+                                 : p.flow[ftab_gen_below(g, p.count)],
+                             ftab_gen_below(g, 2), pick_action(g),
+                             ftab_gen_below(g, 60), c);
+            next_overlay = c + 200 + ftab_gen_below(g, 800);
+        }
+    }
+    ftab_ref_finish(end + 60);
+}
+
+static void seq_random(ftab_gen *g)
+{
+    population p;
+
+    random_population(g, &p);
+    random_traffic(g, &p, 150000);
+}
+
+/* Reset in the middle of random traffic (the bench cuts the sequence),
+ * then the same keys after the init sweep: every lookup must miss */
+
+#define RESET_SEED 0x72657365ull
+
+static void seq_reset(ftab_gen *g)
+{
+    population p;
+
+    random_population(g, &p);
+    random_traffic(g, &p, 40000);
+}
+
+static void seq_after_reset(ftab_gen *g)
+{
+    population p;
+    uint64_t c;
+    uint64_t m;
+    unsigned i;
+
+    random_population(g, &p);
+    ftab_gen_commit(g, 0, g->start);
+
+    /* The first slot of each kind after the sweep */
+    ftab_gen_datagram(g, 0, ftab_slot_at(g->start, 0), p.flow[48], ORIG, 4,
+                      "first port 0 slot after the init sweep");
+    ftab_gen_tcp(g, 1, ftab_slot_at(g->start, 1), p.flow[0], RESP, ACK,
+                 AUTO, AUTO, 0, "first port 1 slot after the init sweep");
+    m = ftab_gen_host(g, FTAB_OP_QUERY, p.flow[1], NULL, 0, 0, 0,
+                      ftab_slot_at(g->start, ARD_SLOT_MAINT),
+                      "first maintenance slot after the init sweep");
+
+    /* Every flow from both sides, and queries */
+    c = round_at(g, g->start + 6);
+    for (i = 0; i < p.count; i++) {
+        const ftab_flow *f = &g->flows[p.flow[i]];
+
+        if (f->key.proto == ARD_PROTO_TCP)
+            ftab_gen_tcp(g, 0, c, p.flow[i], RESP, ACK, AUTO, AUTO, 0,
+                         "answer after the reset");
+        else
+            ftab_gen_datagram(g, 0, c, p.flow[i], RESP, 4,
+                              "answer after the reset");
+        touch(g, 1, c + 1, p.flow[i], ORIG, "packet after the reset");
+        c += 3;
+    }
+    for (i = 0; i < p.count; i += 4)
+        m = ftab_gen_host(g, FTAB_OP_QUERY, p.flow[i], NULL, 0, 0, 0, m,
+                          "query after the reset");
+    ftab_ref_finish(m + 60);
+}
+
+const ftab_seq ftab_sequences[] = {
+    {"basic", 0x62617369ull, NULL, seq_basic, 0},
+    {"random", 0x72616e64ull, NULL, seq_random, 0},
+    {"adjacent", 0x61646a61ull, NULL, seq_adjacent, 0},
+    {"bucket", 0x6275636bull, NULL, seq_bucket, 0},
+    {"wrap", 0x77726170ull, NULL, seq_wrap, 0},
+    {"host", 0x686f7374ull, NULL, seq_host, 0},
+    {"flush", 0x666c7573ull, NULL, seq_flush, 0},
+    {"expiry", 0x65787069ull, short_timeouts, seq_expiry, 0},
+    {"scan", 0x7363616eull, short_timeouts, seq_scan, 0},
+    {"reset", RESET_SEED, NULL, seq_reset, 25000},
+    {"after_reset", RESET_SEED, NULL, seq_after_reset, 0},
+};
+
+const unsigned ftab_sequence_count =
+    sizeof(ftab_sequences) / sizeof(ftab_sequences[0]);

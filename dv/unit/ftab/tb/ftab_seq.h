@@ -1,0 +1,24 @@
+/* Flow-table test sequences */
+
+#ifndef FTAB_SEQ_H
+#define FTAB_SEQ_H
+
+#include <stdint.h>
+
+#include "ftab_gen.h"
+
+typedef struct ftab_seq {
+    const char *name;
+    uint64_t seed;
+    void (*configure)(ftab_cfg *cfg);
+    void (*build)(ftab_gen *g);
+    /* Cycles after the first operation at which the bench resets the
+     * unit in mid-traffic and drops the rest (0 for none) */
+    uint64_t cut;
+} ftab_seq;
+
+/* The sequences, in run order */
+extern const ftab_seq ftab_sequences[];
+extern const unsigned ftab_sequence_count;
+
+#endif

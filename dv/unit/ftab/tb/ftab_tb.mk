@@ -1,0 +1,45 @@
+# Flow-table unit testbench
+
+FTAB_TB_DIR := dv/unit/ftab/tb
+FTAB_TB_LIST := $(FTAB_TB_DIR)/ftab_tb.f
+FTAB_TB_BUILD := $(BUILD)/ftab-unit-lib
+FTAB_TB_CC ?= gcc
+FTAB_TB_CFLAGS ?= -std=c99 -O2 -Wall -Wextra -D_POSIX_C_SOURCE=200809L
+FTAB_TB_INCLUDES := -I$(FTAB_TB_DIR) -Idv/model -Iinclude
+FTAB_SEQUENCE ?= all
+FTAB_TB_VFLAGS ?=
+
+# The reference model's sources, and the bench's own
+FTAB_TB_MODEL_SRC := $(addprefix dv/model/,ard_bits.c ard_pkt.c ard_rule.c \
+  ard_compile.c ard_flow.c ard_model.c)
+FTAB_TB_OWN_SRC := $(addprefix $(FTAB_TB_DIR)/,ftab_tb.c ftab_seq.c ftab_gen.c \
+  ftab_ref.c ftab_keys.c ftab_frame.c ftab_regs.c)
+FTAB_TB_SRC := $(FTAB_TB_MODEL_SRC) $(FTAB_TB_OWN_SRC)
+FTAB_TB_HDR := $(wildcard dv/model/*.h $(FTAB_TB_DIR)/*.h) include/ard_regs.h
+FTAB_TB_OBJ := $(patsubst %.c,$(FTAB_TB_BUILD)/%.o,$(notdir $(FTAB_TB_SRC)))
+FTAB_TB_LIB := $(FTAB_TB_BUILD)/libftab_tb.a
+
+# The C side is built as C99 with the C compiler, since the simulator
+# build would compile .c files as C++
+FTAB_TB_DPI_INCLUDE = -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
+$(FTAB_TB_BUILD)/%.o: dv/model/%.c $(FTAB_TB_HDR)
+	@mkdir -p $(FTAB_TB_BUILD)
+	$(FTAB_TB_CC) $(FTAB_TB_CFLAGS) $(FTAB_TB_INCLUDES) -c -o $@ $<
+
+$(FTAB_TB_BUILD)/%.o: $(FTAB_TB_DIR)/%.c $(FTAB_TB_HDR)
+	@mkdir -p $(FTAB_TB_BUILD)
+	$(FTAB_TB_CC) $(FTAB_TB_CFLAGS) $(FTAB_TB_INCLUDES) $(FTAB_TB_DPI_INCLUDE) -c -o $@ $<
+
+# The simulator build does not track the library, so a new library
+# removes the old executable to force a link
+$(FTAB_TB_LIB): $(FTAB_TB_OBJ)
+	rm -f $@ $(BUILD)/ftab-unit/Vtb_ftab
+	ar rcs $@ $^
+
+# All sequences in Verilator, or the ones named by FTAB_SEQUENCE
+$(eval $(call verilator_test,ftab-unit,tb_ftab,$(FTAB_TB_LIST),$(abspath $(FTAB_TB_LIB)),$$(FTAB_TB_VFLAGS),+sequence=$$(FTAB_SEQUENCE)))
+test-ftab-unit: $(FTAB_TB_LIB)
+
+# One sequence in the four-state simulator, RAMs starting random
+$(eval $(call four_state_test,ftab-unit-4state,tb_ftab,$(FTAB_TB_LIST),$(FTAB_TB_SRC),$(FTAB_TB_INCLUDES),+sequence=adjacent))

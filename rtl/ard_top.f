@@ -1,0 +1,40 @@
++incdir+rtl
+-f rtl/ard_prims.f
+rtl/ard_parse_head.v
+rtl/ard_parse_ext_step.v
+rtl/ard_parse_ext.v
+rtl/ard_parse_opt.v
+rtl/ard_parse_l4.v
+rtl/ard_parse.v
+rtl/ard_slot_keyq.v
+rtl/ard_slot.v
+rtl/ard_label_level.v
+rtl/ard_label_lane.v
+rtl/ard_label.v
+rtl/ard_rfc_table.v
+rtl/ard_rfc.v
+rtl/ard_ovl_match.v
+rtl/ard_ovl_min.v
+rtl/ard_ovl.v
+rtl/ard_hash.v
+rtl/ard_state.v
+rtl/ard_ftab_look.v
+rtl/ard_ftab_fix.v
+rtl/ard_ftab_cand.v
+rtl/ard_ftab_cmp.v
+rtl/ard_ftab_place.v
+rtl/ard_ftab_upd.v
+rtl/ard_ftab_merge.v
+rtl/ard_ftab_out.v
+rtl/ard_ftab.v
+rtl/ard_age.v
+rtl/ard_verdict_port.v
+rtl/ard_verdict_cnt.v
+rtl/ard_verdict_log_port.v
+rtl/ard_verdict_log.v
+rtl/ard_verdict.v
+rtl/ard_ctl_axil.v
+rtl/ard_ctl_tbl.v
+rtl/ard_ctl_cmd.v
+rtl/ard_ctl.v
+rtl/ard_top.v
