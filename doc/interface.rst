@@ -952,7 +952,7 @@ delaying their response.
      - OVL_CMD
      - WO
      -
-     - [7:0] slot, [8] 0 sets the staged rule, 1 reads the slot into the staging words
+     - [7:0] slot, [8] 0 sets the staged rule, 1 reads the slot into the staging words (a slot never written reads back with VALID 0 and its other fields undefined)
    * - 0x300 + 4j
      - CMD_DATA[j], j = 0 to 12
      - RW
@@ -1053,8 +1053,12 @@ is idle, so you can issue writes back to back without polling. A write
 command is refused (SLVERR, nothing written) when the bank is the active
 bank, while COMMIT_PENDING is set, when the table id is above 14, or when
 the entries do not fit the table. A read command is refused only for a
-bad table id or address. You can read either bank at any time, and reads
-of the active bank use cycles that the packets leave free.
+bad table id or address, and TBL_CMD values other than 1 and 2 are
+refused too. You can read either bank at any time, and reads of the
+active bank use cycles that the packets leave free. A read of TBL_DATA
+does not wait for a read command, so poll TBL_BUSY, or issue a window
+write, which stalls, before you read the result. The staging words reset
+to zero.
 
 Commands and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1103,7 +1107,10 @@ INIT_DONE.
    * - 6
      - CNT_CLEAR (rule, or every rule with ALL)
 
-Any other opcode completes with BAD_CMD. A completion holds the status in
+Any other opcode completes with BAD_CMD. CPL_POP with no completion
+waiting does nothing. Completions of COMMIT, FLOW_FLUSH, CNT_CLEAR and
+BAD_CMD carry zero in words 1 to 4, and CNT_CLEAR does not wait for
+INIT_DONE. A completion holds the status in
 word 0 bits 3..0, the opcode in bits 7..4 and the command's sequence
 number (pushes since reset, modulo 256) in bits 15..8. Word 1 holds the
 state, word 2 the age in microseconds, word 3 the rule id and word 4 the
@@ -1135,12 +1142,14 @@ Commit
 Pushing a COMMIT sets COMMIT_PENDING at once, and from then until the
 commit completes every table write command is refused. This keeps a
 write posted behind the commit out of the bank that the commit makes
-live. In command order the commit waits for INIT_DONE and, with
+live. A table write command accepted before the push still finishes,
+because the commit first waits for the window to be idle. In command
+order the commit waits for INIT_DONE and, with
 REVALIDATE, for the previous revalidation sweep to finish. It then sets
 the shadow bank's policy-valid bit and generation, flips the active
 epoch between two slots, starts a revalidation sweep when asked, waits
 until every operation stamped with the old bank has passed the flow
-table, and completes with DONE and the COMMIT_DONE interrupt. A commit
+table (36 cycles after the flip), and completes with DONE and the COMMIT_DONE interrupt. A commit
 copies no tables, so afterwards the former active bank is the shadow
 bank and still holds the old policy.
 
@@ -1228,7 +1237,10 @@ two ports interleave in any order but never inside a record.
 Interrupts
 ----------
 
-``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. CMD_DONE
+``irq`` is a register that follows IRQ_STATUS & IRQ_ENABLE one cycle
+later. An event in the same cycle as a write that clears its status bit
+leaves the bit set, and a statistics event in the cycle of a write that
+clears the counter leaves it at 1. CMD_DONE
 is set when a completion is queued, COMMIT_DONE when a commit completes,
 LOG_OVERFLOW when a record is discarded, KEY_OVERRUN and COLLISION with
 their statistics, and CMD_ERROR when a completion carries BAD_CMD,
