@@ -323,6 +323,7 @@ module ard_ftab #(
     input [4*BKT_W-1:0] index_b;
     integer table_number;
     begin
+      index_equal = 4'b0000;
       for (table_number = 0; table_number < 4; table_number = table_number + 1) begin
         index_equal[table_number] = index_a[table_number*BKT_W+:IDX_W] ==
             index_b[table_number*BKT_W+:IDX_W];

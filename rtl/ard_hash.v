@@ -36,13 +36,13 @@ module ard_hash (
   // Contribution of every key bit to the CRC register, with a zero start value
   function [32*HASH_IN_W-1:0] crc_columns;
     input [31:0] poly;
-    integer bit_index;
+    integer key_bit;
     reg [31:0] column;
     begin
       crc_columns = 0;
       column = poly;
-      for (bit_index = HASH_IN_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        crc_columns[32*bit_index+:32] = column;
+      for (key_bit = HASH_IN_W - 1; key_bit >= 0; key_bit = key_bit - 1) begin
+        crc_columns[32*key_bit+:32] = column;
         column = (column >> 1) ^ (column[0] ? poly : 32'd0);
       end
     end
@@ -51,11 +51,11 @@ module ard_hash (
   // Start value run through an all-zero key, then the final inversion
   function [31:0] crc_constant;
     input [31:0] poly;
-    integer bit_index;
+    integer key_bit;
     reg [31:0] state;
     begin
       state = 32'hFFFFFFFF;
-      for (bit_index = 0; bit_index < HASH_IN_W; bit_index = bit_index + 1) begin
+      for (key_bit = 0; key_bit < HASH_IN_W; key_bit = key_bit + 1) begin
         state = (state >> 1) ^ (state[0] ? poly : 32'd0);
       end
       crc_constant = ~state;
