@@ -24,6 +24,7 @@ LINT_TOPS := \
   ard_rfc:rtl/ard_rfc.f \
   ard_ovl:rtl/ard_ovl.f \
   ard_ctl:rtl/ard_ctl.f \
+  ard_top:rtl/ard_top.f \
   ard_slot:rtl/ard_slot.f \
   ard_ftab:rtl/ard_flow.f \
   ard_hash:rtl/ard_flow.f \
