@@ -138,6 +138,51 @@ stored value and the candidate value of the operation ahead are made
 before it, key equality with the operations ahead is computed early, and
 each bucket carries per-way live bits and a live count.
 
+Verdict and counters
+--------------------
+
+Each port's delay line is a 1R1W RAM of 128 words written every cycle,
+read 96 cycles later. The verdict ring holds 128 entries per port in
+flops, written by the flow table (and directly by the slot unit for an
+overrun) and read when the packet's first beat leaves.
+
+The per-rule counters sit in one 1R1W RAM of 4,352 words of 128 bits,
+updated when a packet's last beat leaves. One operation enters the
+counter pipeline per cycle, chosen by priority: a host snapshot or clear
+once the updates queued before it have drained, then the port updates
+alternating between the ports, then the init or clear-all sweep. The
+pipeline forwards pending updates, so back-to-back packets of one rule
+are both counted, and a snapshot sees exactly the packets that left
+before it was taken. A fixed port, port, host rotation was not used,
+because a host operation must sit exactly in update order and the held
+turns would then be lost under sustained reads.
+
+Log records are assembled per port as the packet leaves (16 records per
+port), and a reader alternates between the ports record by record.
+
+Control
+-------
+
+``ard_ctl`` decodes the AXI4-Lite space. Table windows write through a
+fill engine that issues one entry per request on the table port, and the
+unit that owns the table answers when the RAM of that bank is free. The
+command sequencer runs commands one at a time in order. Flow commands
+take a maintenance slot through ``ard_slot`` and return through the flow
+table. A commit waits for the window to be idle, writes the shadow bank's
+policy-valid bit and generation, flips the epoch and then waits 36 cycles
+for the old bank's operations to drain. Argument checks of flow inserts
+are made here, so a bad command never takes a slot.
+
+Timing
+------
+
+The flow table with its state function was synthesized alone at the
+slow corner of ASAP7 at 2,220 ps with the bucket RAMs as black boxes
+(``make syn-ftab``). The worst setup slack was +679 ps with the
+synthesis tool's speed goal, and the update loop's worst path was
+1.39 ns. With the tool's default balanced goal the same RTL misses. No
+placement or routing has been run.
+
 RAMs
 ----
 
