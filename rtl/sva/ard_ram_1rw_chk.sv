@@ -10,12 +10,17 @@ module ard_ram_1rw_chk #(
     input logic [ADDR_W-1:0] addr
 );
 
+  // Skip the first edge, because the RAM has no reset and its users' enables
+  // hold their random start values until their own reset edge
+  logic armed = 1'b0;
+  always_ff @(posedge clk) armed <= 1'b1;
+
   a_addr_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH)
+  assert property (@(posedge clk) armed && en |-> 32'(addr) < DEPTH)
   else $error("ard_ram_1rw: address %0d outside depth %0d", addr, DEPTH);
 
   a_we_known :
-  assert property (@(posedge clk) en |-> !$isunknown(we))
+  assert property (@(posedge clk) armed && en |-> !$isunknown(we))
   else $error("ard_ram_1rw: unknown write enable");
 
 endmodule
