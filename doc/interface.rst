@@ -493,7 +493,11 @@ final XOR). With m1 = h1 + SALT0 and m2 = h2 + SALT1 modulo 2^32, the
 candidate buckets are m1[9:0] in table 0, m1[25:16] in table 1, m2[9:0]
 in table 2 and m2[25:16] in table 3. Two different polynomials keep the
 hashes independent, and the carries of the salt addition keep a crafted
-all-table collision from surviving a salt change.
+all-table collision from surviving a salt change. The salts can be
+written only until the first command is pushed after reset. Until then
+no bank has a valid policy and no flow command has run, so the table is
+empty, and a salt change can never strand an entry in buckets that its
+key no longer hashes to.
 
 Each of the four tables holds 1,024 buckets of 8 ways. An entry is live
 for an operation when it is valid, (now - SEEN) <= TMO as unsigned
@@ -634,7 +638,11 @@ that changes the table is the revalidation removal below. One exception
 applies to row 7: a TCP entry in CLOSED hit by a lone SYN under a CREATE
 rule is restarted in place as a new SYN_SENT entry of that packet, as if
 it had been inserted, and the packet is forwarded. A client without
-TIME-WAIT can therefore reconnect at once from the same port.
+TIME-WAIT can therefore reconnect at once from the same port. The
+restart replaces the entry whole, so it applies also to a stale entry
+hit from the responder's side, and the new entry takes the packet's
+generation. A restart does not count in INSERT, and neither does a host
+insert that finds its key (EXISTS).
 
 Revalidation
 ~~~~~~~~~~~~
@@ -707,7 +715,9 @@ later fill of R overwrites it.
 
 A host-inserted entry has both records unknown with SCALE 14, the largest
 legal scale, because the host does not know the scale the connection
-negotiated. A record filled later keeps that scale.
+negotiated. A record filled later by an ordinary packet keeps that
+scale, and one filled by a SYN or SYN+ACK takes the scale the packet
+carries, as in any other entry.
 
 TCP states
 ~~~~~~~~~~
@@ -887,12 +897,12 @@ delaying their response.
      - SALT0
      - RW
      - 0x9E3779B9
-     - Hash salt of tables 0 and 1
+     - Hash salt of tables 0 and 1; writable until the first command push after reset, refused later
    * - 0x020
      - SALT1
      - RW
      - 0x7F4A7C15
-     - Hash salt of tables 2 and 3
+     - Hash salt of tables 2 and 3; writable until the first command push after reset, refused later
    * - 0x024
      - DEFAULT_ACTION
      - RW

@@ -217,6 +217,7 @@ module ard_ctl (
   wire [                     3:0] wr_strb;
   reg                             wr_done;
   reg                             wr_error;
+  reg                             salt_locked_reg;
   wire                            rd_req;
   wire [        `ARD_AXIL_AW-1:0] rd_addr;
   wire                            rd_error;
@@ -339,6 +340,9 @@ module ard_ctl (
       end else if (wr_word >= WORD_TIMEOUT && wr_word < WORD_TIMEOUT + `ARD_NUM_TIMEOUTS) begin
         wr_done  = 1'b1;
         wr_error = !timeout_fits;
+      end else if (wr_word == WORD_SALT0 || wr_word == WORD_SALT1) begin
+        wr_done  = 1'b1;
+        wr_error = salt_locked_reg;
       end else begin
         wr_done = 1'b1;
       end
@@ -347,6 +351,17 @@ module ard_ctl (
 
   // A local register takes a write once it is accepted without error
   assign wr_commit = wr_local && wr_done && !wr_error;
+
+  // Lock the salts at the first command, because the flow table can hold
+  // entries only after a commit or a flow command, and a salt change would
+  // strand them in buckets that their key no longer hashes to
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      salt_locked_reg <= 1'b0;
+    end else if (cmd_wr_en && wr_word == WORD_CMD_PUSH && cmd_wr_done && !cmd_wr_error) begin
+      salt_locked_reg <= 1'b1;
+    end
+  end
 
   // Decode reads
   assign rd_word   = rd_addr[11:2];

@@ -43,6 +43,8 @@ module ard_ctl_axil (
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
 
+  reg                     open_reg;
+
   // Write channel state
   reg                     aw_held_reg;
   reg  [`ARD_AXIL_AW-1:0] aw_addr_reg;
@@ -66,12 +68,21 @@ module ard_ctl_axil (
   // The protection bits carry nothing for this block
   wire                    unused_prot = &{1'b0, s_axil_awprot, s_axil_arprot};
 
+  // Open the port one edge after reset, so the first transfer is at cycle 1
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      open_reg <= 1'b0;
+    end else begin
+      open_reg <= 1'b1;
+    end
+  end
+
   // Offer ready only when idle, and never in reset
-  assign s_axil_awready = aresetn && !aw_held_reg && !bvalid_reg;
-  assign s_axil_wready = aresetn && !w_held_reg && !bvalid_reg;
+  assign s_axil_awready = aresetn && open_reg && !aw_held_reg && !bvalid_reg;
+  assign s_axil_wready = aresetn && open_reg && !w_held_reg && !bvalid_reg;
   assign s_axil_bvalid = aresetn && bvalid_reg;
   assign s_axil_bresp = berror_reg ? RESP_SLVERR : RESP_OKAY;
-  assign s_axil_arready = aresetn && !ar_held_reg && !rvalid_reg;
+  assign s_axil_arready = aresetn && open_reg && !ar_held_reg && !rvalid_reg;
   assign s_axil_rvalid = aresetn && rvalid_reg;
   assign s_axil_rresp = rerror_reg ? RESP_SLVERR : RESP_OKAY;
   assign s_axil_rdata = rdata_reg;

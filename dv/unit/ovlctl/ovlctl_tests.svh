@@ -238,7 +238,9 @@ task automatic test_refusals();
   read_expect(REG_IRQ_STATUS, 32'h0);
 endtask
 
-// Handshake timing
+// Handshake timing, on a plain read-write word of the command staging
+localparam logic [11:0] REG_SCRATCH = REG_CMD_DATA + 12'd44;
+
 task automatic test_back_to_back();
   logic [1:0] resp;
   logic [31:0] old_value;
@@ -246,17 +248,20 @@ task automatic test_back_to_back();
   int unsigned first_b;
   $display("tb_ovlctl: back-to-back transfers");
 
+  // Refuse salt writes once a command has been pushed
+  write_refused(REG_SALT1, 32'h1234_0000);
+  read_expect(REG_SALT1, 32'h7f4a7c15);
+
   for (int order = 0; order < 3; order++) begin
-    axil_write(REG_SALT1, 32'h1111_0000 + 32'(order), resp, 4'hf, order);
+    axil_write(REG_SCRATCH, 32'h1111_0000 + 32'(order), resp, 4'hf, order);
     check(resp == OKAY, "ordered write");
     first_b = b_take_cycle;
-    axil_write(REG_SALT1, 32'h2222_0000 + 32'(order), resp, 4'hf, order);
+    axil_write(REG_SCRATCH, 32'h2222_0000 + 32'(order), resp, 4'hf, order);
     if (order != 2) begin
       check(aw_take_cycle == first_b + 1, $sformatf(
             "AW accepted %0d cycles after the response", aw_take_cycle - first_b));
     end
-    read_expect(REG_SALT1, 32'h2222_0000 + 32'(order));
-    check(hash_salt1 == 32'h2222_0000 + 32'(order), "salt port");
+    read_expect(REG_SCRATCH, 32'h2222_0000 + 32'(order));
   end
 
   // Reads back to back
@@ -267,14 +272,14 @@ task automatic test_back_to_back();
         "AR accepted %0d cycles after the response", ar_take_cycle - first_b));
 
   // A read and a write of one register together return the old value
-  old_value = hash_salt1;
+  read_value(REG_SCRATCH, old_value);
   fork
-    axil_write(REG_SALT1, 32'hfeed_beef, resp);
-    axil_read(REG_SALT1, data, resp);
+    axil_write(REG_SCRATCH, 32'hfeed_beef, resp);
+    axil_read(REG_SCRATCH, data, resp);
   join
   check(data == old_value, $sformatf("read beside a write gave %08h, old %08h", data, old_value));
-  read_expect(REG_SALT1, 32'hfeed_beef);
-  write_ok(REG_SALT1, 32'h7f4a7c15);
+  read_expect(REG_SCRATCH, 32'hfeed_beef);
+  write_ok(REG_SCRATCH, 32'd0);
 
   // Slow response takers
   b_delay = 5;
@@ -684,8 +689,11 @@ task automatic test_reset_in_transfer();
   wvalid = 1'b1;
   aresetn = 1'b1;
   @(negedge clk);
+  check(!u_ctl.u_axil.aw_held_reg && !u_ctl.u_axil.w_held_reg,
+        "write taken at cycle 0");
+  @(negedge clk);
   check(u_ctl.u_axil.aw_held_reg && u_ctl.u_axil.w_held_reg,
-        "first write not taken at the first edge");
+        "first write not taken at cycle 1");
   awvalid = 1'b0;
   wvalid  = 1'b0;
   while (!bvalid) @(negedge clk);
