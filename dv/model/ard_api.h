@@ -91,7 +91,8 @@ int ard_ovl_set(ard_dev *dev, unsigned slot, const ard_ovl_rule *rule);
 int ard_ovl_get(ard_dev *dev, unsigned slot, ard_ovl_rule *rule);
 
 /* Flow commands; the key names the originator as source. rsp may be
- * NULL. Only the status of an insert is specified. */
+ * NULL. An insert returns only its status, because its completion
+ * carries no entry fields. */
 int ard_flow_insert(ard_dev *dev, const ard_flow_key *key, unsigned state,
                     uint32_t timeout_us);
 int ard_flow_insert_rule(ard_dev *dev, const ard_flow_key *key,

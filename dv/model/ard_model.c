@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "ard_flow.h"
 #include "ard_regmap.h"
 
 #define HISTORY 16384
@@ -14,8 +15,8 @@
 #define CMD_WORDS RM_CMD_WORDS
 #define CPL_WORDS RM_CPL_WORDS
 #define HOST_SPACING (16 * 3)
-#define MAX_TIMEOUT 3600000000u
-#define MIN_TIMEOUT 1000u
+#define MAX_TIMEOUT ARD_TIMEOUT_MAX_US
+#define MIN_TIMEOUT ARD_TIMEOUT_MIN_US
 
 /* Interrupt bits */
 enum {
@@ -57,15 +58,6 @@ typedef struct count_update {
     unsigned bytes;
 } count_update;
 
-typedef struct stamps {
-    uint64_t slot;
-    unsigned epoch;
-    uint32_t now;
-    unsigned fmark;
-    unsigned frule;
-    unsigned gen;
-} stamps;
-
 /* A sweep that must run after an event: a flush or a revalidation */
 typedef struct sweep_wait {
     int busy;
@@ -90,6 +82,7 @@ struct ard_model {
     uint32_t irq_enable;
     uint32_t salt0;
     uint32_t salt1;
+    int salt_locked; /* set by the first command after reset */
     uint32_t default_action;
     uint32_t nopolicy_action;
     uint32_t collision_action;
@@ -107,7 +100,11 @@ struct ard_model {
     ard_ovl_rule overlay[ARD_OVL_RULES];
 
     /* Flow table, scanner, flush */
-    ard_flow_entry (*flow)[ARD_FT_BUCKETS][ARD_FT_WAYS];
+    ard_ftab *ftab;
+    ard_flow_trace_fn trace;
+    void *trace_user;
+    int op_level;
+    ard_flow_op last_op;
     unsigned fmark;
     unsigned frule;
     unsigned scan_index;
@@ -173,7 +170,9 @@ static void free_state(ard_model *m)
 void ard_model_reset(ard_model *m)
 {
     ard_model_config config = m->config;
-    void *flow = m->flow;
+    ard_ftab *ftab = m->ftab;
+    ard_flow_trace_fn trace = m->trace;
+    void *trace_user = m->trace_user;
     void *counter = m->counter;
     packet *history[2] = {m->port[0].history, m->port[1].history};
     unsigned i;
@@ -181,11 +180,13 @@ void ard_model_reset(ard_model *m)
     free_state(m);
     memset(m, 0, sizeof(*m));
     m->config = config;
-    m->flow = flow;
+    m->ftab = ftab;
+    m->trace = trace;
+    m->trace_user = trace_user;
     m->counter = counter;
     m->port[0].history = history[0];
     m->port[1].history = history[1];
-    memset(m->flow, 0, sizeof(*m->flow) * ARD_FT_TABLES);
+    memset(m->ftab, 0, sizeof(*m->ftab));
     memset(m->counter, 0, sizeof(*m->counter) * ARD_NUM_RULES);
 
     m->ctrl = 1;
@@ -207,11 +208,11 @@ ard_model *ard_model_new(const ard_model_config *config)
         m->config = *config;
     else
         ard_model_default_config(&m->config);
-    m->flow = calloc(ARD_FT_TABLES, sizeof(*m->flow));
+    m->ftab = calloc(1, sizeof(*m->ftab));
     m->counter = calloc(ARD_NUM_RULES, sizeof(*m->counter));
     m->port[0].history = calloc(HISTORY, sizeof(packet));
     m->port[1].history = calloc(HISTORY, sizeof(packet));
-    if (!m->flow || !m->counter || !m->port[0].history ||
+    if (!m->ftab || !m->counter || !m->port[0].history ||
         !m->port[1].history) {
         ard_model_free(m);
         return NULL;
@@ -225,7 +226,7 @@ void ard_model_free(ard_model *m)
     if (!m)
         return;
     free_state(m);
-    free(m->flow);
+    free(m->ftab);
     free(m->counter);
     free(m->port[0].history);
     free(m->port[1].history);
@@ -266,188 +267,88 @@ static void stat_pulse(ard_model *m, unsigned index)
         m->irq_status |= IRQ_COLLISION;
 }
 
-static stamps take_stamps(const ard_model *m, uint64_t slot)
-{
-    stamps s;
+/* Flow-table operations */
 
-    s.slot = slot;
-    s.epoch = m->epoch;
-    s.now = micros(slot);
-    s.fmark = m->fmark;
-    s.frule = m->frule;
-    s.gen = m->policy_gen[m->epoch];
-    return s;
+/* An operation of a slot with the stamps and registers of that slot */
+static void slot_op(const ard_model *m, uint64_t slot, unsigned kind,
+                    ard_flow_op *op)
+{
+    memset(op, 0, sizeof(*op));
+    op->kind = kind;
+    op->epoch = m->epoch;
+    op->fmark = m->fmark;
+    op->frule = m->frule;
+    op->now_us = micros(slot);
+    op->cls.rule = ARD_RULE_NONE;
+    op->policy_valid = m->policy_valid[m->epoch];
+    op->policy_gen = m->policy_gen[m->epoch];
+    op->salt0 = m->salt0;
+    op->salt1 = m->salt1;
+    memcpy(op->timeouts, m->timeouts, sizeof(op->timeouts));
+    op->nopolicy_action = m->nopolicy_action;
+    op->collision_action = m->collision_action;
+    op->exc_action = m->exc_action;
 }
 
-/* Flow table */
-
-static int live(const ard_flow_entry *e, const stamps *s)
+static void apply_pulses(ard_model *m, uint32_t pulses)
 {
-    if (!e->valid)
-        return 0;
-    if ((uint32_t)(s->now - e->seen) > e->tmo)
-        return 0;
-    return !(e->rule == s->frule && e->fmark != s->fmark);
-}
+    unsigned i;
 
-typedef struct lookup {
-    uint8_t key[38];
-    unsigned side;
-    unsigned bucket[ARD_FT_TABLES];
-    int hit;
-    unsigned table;
-    unsigned way;
-} lookup;
-
-static void find(const ard_model *m, lookup *l, const stamps *s)
-{
-    unsigned t;
-    unsigned w;
-
-    ard_buckets(l->key, m->salt0, m->salt1, l->bucket);
-    l->hit = 0;
-    for (t = 0; t < ARD_FT_TABLES; t++) {
-        for (w = 0; w < ARD_FT_WAYS; w++) {
-            const ard_flow_entry *e = &m->flow[t][l->bucket[t]][w];
-
-            if (live(e, s) && memcmp(e->key, l->key, sizeof(l->key)) == 0) {
-                l->hit = 1;
-                l->table = t;
-                l->way = w;
-                return;
-            }
-        }
+    for (i = 0; i < ARD_STAT_N; i++) {
+        if ((pulses >> i) & 1)
+            stat_pulse(m, i);
     }
 }
 
-/* Choose a way for a new entry; returns 0 when the table is full */
-static int place(const ard_model *m, lookup *l, const stamps *s)
+static void run_op(ard_model *m, uint64_t slot, const ard_flow_op *op,
+                   ard_flow_op_result *res)
 {
-    unsigned best = ARD_FT_TABLES;
-    unsigned best_live = ARD_FT_WAYS;
-    unsigned t;
-    unsigned w;
-
-    for (t = 0; t < ARD_FT_TABLES; t++) {
-        unsigned count = 0;
-
-        for (w = 0; w < ARD_FT_WAYS; w++)
-            count += live(&m->flow[t][l->bucket[t]][w], s);
-        if (count < best_live) {
-            best_live = count;
-            best = t;
-        }
-    }
-    if (best == ARD_FT_TABLES)
-        return 0;
-    for (w = 0; w < ARD_FT_WAYS; w++) {
-        if (!live(&m->flow[best][l->bucket[best]][w], s))
-            break;
-    }
-    l->table = best;
-    l->way = w;
-    return 1;
+    ard_ftab_execute(m->ftab, op, res);
+    apply_pulses(m, res->stat);
+    if (m->trace)
+        m->trace(m->trace_user, slot, op, res);
 }
 
-static ard_flow_entry *slot_of(ard_model *m, const lookup *l)
+/* Stamps under which the inspection calls read the table */
+static void inspect_op(const ard_model *m, ard_flow_op *op)
 {
-    return &m->flow[l->table][l->bucket[l->table]][l->way];
-}
-
-static void host_entry(ard_flow_entry *e, const lookup *l, unsigned state,
-                       uint32_t timeout, unsigned rule, const stamps *s)
-{
-    memset(e, 0, sizeof(*e));
-    e->valid = 1;
-    memcpy(e->key, l->key, sizeof(e->key));
-    e->state = state;
-    e->orig = l->side;
-    e->host = 1;
-    e->fmark = s->fmark;
-    e->rule = rule;
-    e->gen = s->gen;
-    e->seen = s->now;
-    e->tmo = timeout;
-    e->wr[0].unknown = 1;
-    e->wr[0].scale = 14;
-    e->wr[1].unknown = 1;
-    e->wr[1].scale = 14;
-}
-
-static ard_tcp_seg segment(const ard_key *key)
-{
-    ard_tcp_seg seg;
-
-    seg.seq = key->seq;
-    seg.ack = key->ack;
-    seg.flags = key->flags;
-    seg.win = key->win;
-    seg.paylen = key->paylen;
-    seg.wscale = key->wscale;
-    seg.wsok = key->wsok;
-    return seg;
-}
-
-/* Entry created by a packet (row 10 and the CLOSED restart) */
-static void packet_entry(const ard_model *m, ard_flow_entry *e,
-                         const lookup *l, const ard_key *key, unsigned rule,
-                         const stamps *s)
-{
-    unsigned state;
-
-    if (key->proto == ARD_PROTO_TCP)
-        state = ARD_ST_SYN_SENT;
-    else if (key->proto == ARD_PROTO_UDP)
-        state = ARD_ST_UDP_NEW;
+    if (m->op_level)
+        *op = m->last_op;
     else
-        state = ARD_ST_ICMP_NEW;
-
-    memset(e, 0, sizeof(*e));
-    e->valid = 1;
-    memcpy(e->key, l->key, sizeof(e->key));
-    e->state = state;
-    e->orig = l->side;
-    e->fmark = s->fmark;
-    e->rule = rule;
-    e->gen = s->gen;
-    e->seen = s->now;
-    e->tmo = m->timeouts[state - 1];
-    if (state == ARD_ST_SYN_SENT) {
-        ard_tcp_seg seg = segment(key);
-        ard_window *sender = &e->wr[l->side];
-        uint32_t end = seg.seq + seg.paylen + 1 +
-                       ((seg.flags >> ARD_TCP_FIN) & 1);
-
-        sender->end = end;
-        sender->maxwin = seg.win > 1 ? seg.win : 1;
-        sender->maxend = end + sender->maxwin;
-        sender->scale = seg.wsok ? seg.wscale : 0;
-        e->wr[l->side ^ 1].unknown = 1;
-    }
+        slot_op(m, m->now, ARD_OP_NONE, op);
 }
 
-static int icmp_echo_type(const ard_key *key, int request_only)
+unsigned ard_model_flow_op(ard_model *m, const ard_flow_op *op,
+                           ard_flow_op_result *result)
 {
-    unsigned type = key->dport >> 8;
+    ard_flow_op_result scratch;
+    ard_flow_op_result *res = result ? result : &scratch;
 
-    if (key->fam == 0 && key->proto == ARD_PROTO_ICMP)
-        return type == 8 || (!request_only && type == 0);
-    if (key->fam == 1 && key->proto == ARD_PROTO_ICMPV6)
-        return type == 128 || (!request_only && type == 129);
-    return 0;
+    memset(res, 0, sizeof(*res));
+    if (!ard_ftab_op_fits(op))
+        return ARD_FLOW_OP_REFUSED;
+    ard_ftab_execute(m->ftab, op, res);
+    apply_pulses(m, res->stat);
+    m->op_level = 1;
+    m->last_op = *op;
+    return ARD_FLOW_OP_DONE;
 }
 
-static int can_create(const ard_key *key)
+void ard_model_flow_trace(ard_model *m, ard_flow_trace_fn fn, void *user)
 {
-    if (key->proto == ARD_PROTO_TCP) {
-        unsigned f = key->flags;
+    m->trace = fn;
+    m->trace_user = user;
+}
 
-        return ((f >> ARD_TCP_SYN) & 1) && !((f >> ARD_TCP_ACK) & 1) &&
-               !((f >> ARD_TCP_RST) & 1) && !((f >> ARD_TCP_FIN) & 1);
-    }
-    if (key->proto == ARD_PROTO_UDP)
-        return 1;
-    return icmp_echo_type(key, 1);
+static void host_key(const ard_flow_key *key, ard_key *parsed)
+{
+    memset(parsed, 0, sizeof(*parsed));
+    parsed->fam = key->fam & 1;
+    memcpy(parsed->src, key->src, sizeof(parsed->src));
+    memcpy(parsed->dst, key->dst, sizeof(parsed->dst));
+    parsed->sport = key->sport;
+    parsed->dport = key->dport;
+    parsed->proto = key->proto;
 }
 
 /* Packets */
@@ -463,148 +364,6 @@ static void verdict(ard_pkt_result *r, unsigned fwd, unsigned reason,
                       (reason & 0xf) << ARD_VD_RSN_LSB |
                       (rule & 0x1fff) << ARD_VD_RULE_LSB |
                       (state & 0xf) << ARD_VD_STATE_LSB;
-}
-
-/* Rows 5 to 11: the flow table part of the verdict */
-static void flow_packet(ard_model *m, ard_pkt_result *r, const stamps *s,
-                        unsigned action, unsigned rule, int matched)
-{
-    const ard_key *key = &r->key;
-    unsigned deny_reason = matched ? ARD_RSN_DENY_RULE : ARD_RSN_DEFAULT;
-    int responder_stale = 0;
-    int revalidate = 0;
-    ard_flow_entry *e = NULL;
-    lookup l;
-
-    r->flow_access = 1;
-    l.side = ard_canon_packet(key, l.key);
-    r->side = l.side;
-    find(m, &l, s);
-    r->hit = l.hit;
-    if (l.hit) {
-        e = slot_of(m, &l);
-        r->placed = 1;
-        r->table = l.table;
-        r->bucket = l.bucket[l.table];
-        r->way = l.way;
-    }
-
-    /* Row 6: stale generation */
-    if (e && e->gen != s->gen) {
-        if (l.side == e->orig) {
-            if (action == ARD_ACT_CREATE ||
-                (action == ARD_ACT_CHECK && e->host)) {
-                revalidate = 1;
-            } else {
-                e->valid = 0;
-                stat_pulse(m, ARD_STAT_REMOVE);
-                r->removed = 1;
-                verdict(r, 0, ARD_RSN_REVALIDATE, rule, 0);
-                return;
-            }
-        } else {
-            responder_stale = 1;
-        }
-    }
-
-    /* Row 7: deny */
-    if (action == ARD_ACT_DENY) {
-        verdict(r, 0, deny_reason, rule, e ? e->state : 0);
-        return;
-    }
-
-    /* Rows 8 and 9: a hit runs the state machine */
-    if (e) {
-        ard_flow_entry next = *e;
-        unsigned outcome;
-
-        if (key->proto == ARD_PROTO_TCP) {
-            ard_tcp_seg seg = segment(key);
-
-            outcome = ard_tcp_step(&next, l.side, action, &seg, m->timeouts);
-        } else {
-            unsigned replied = key->proto == ARD_PROTO_UDP
-                                   ? ARD_ST_UDP_REPLIED
-                                   : ARD_ST_ICMP_REPLIED;
-
-            outcome = ARD_TCP_ACCEPT;
-            if (l.side != next.orig && next.state == replied - 1) {
-                next.state = replied;
-                next.tmo = m->timeouts[replied - 1];
-            }
-        }
-
-        if (outcome == ARD_TCP_RESTART) {
-            packet_entry(m, e, &l, key, rule, s);
-            r->revalidated = revalidate;
-            verdict(r, 1, ARD_RSN_FWD_FLOW, rule, e->state);
-            return;
-        }
-        if (outcome == ARD_TCP_REMOVE) {
-            e->valid = 0;
-            stat_pulse(m, ARD_STAT_REMOVE);
-            r->removed = 1;
-            verdict(r, 1,
-                    action == ARD_ACT_ALLOW ? ARD_RSN_FWD_RULE
-                                            : ARD_RSN_FWD_FLOW,
-                    rule, 0);
-            return;
-        }
-        if (outcome == ARD_TCP_REJECT) {
-            stat_pulse(m, ARD_STAT_OUT_OF_STATE);
-            if (action == ARD_ACT_ALLOW)
-                verdict(r, 1, ARD_RSN_FWD_RULE, rule, e->state);
-            else
-                verdict(r, 0, ARD_RSN_OUT_OF_STATE, rule, e->state);
-            return;
-        }
-
-        /* Accept: write the update */
-        if (!responder_stale) {
-            next.seen = s->now;
-            if (revalidate)
-                next.gen = s->gen;
-        }
-        *e = next;
-        r->revalidated = revalidate;
-        verdict(r, 1,
-                action == ARD_ACT_ALLOW ? ARD_RSN_FWD_RULE : ARD_RSN_FWD_FLOW,
-                rule, e->state);
-        return;
-    }
-
-    /* Misses */
-    if (action == ARD_ACT_ALLOW) {
-        verdict(r, 1, ARD_RSN_FWD_RULE, rule, 0);
-        return;
-    }
-    if (action == ARD_ACT_CREATE && can_create(key)) {
-        if (!place(m, &l, s)) {
-            stat_pulse(m, ARD_STAT_COLLISION);
-            verdict(r, m->collision_action & 1, ARD_RSN_COLLISION, rule, 0);
-            return;
-        }
-        e = slot_of(m, &l);
-        packet_entry(m, e, &l, key, rule, s);
-        stat_pulse(m, ARD_STAT_INSERT);
-        r->inserted = 1;
-        r->placed = 1;
-        r->table = l.table;
-        r->bucket = l.bucket[l.table];
-        r->way = l.way;
-        verdict(r, 1, ARD_RSN_FWD_FLOW, rule, e->state);
-        return;
-    }
-    verdict(r, 0, ARD_RSN_NO_ENTRY, rule, 0);
-}
-
-static int stateless(const ard_key *key)
-{
-    if (key->frag)
-        return 1;
-    if (key->proto == ARD_PROTO_TCP || key->proto == ARD_PROTO_UDP)
-        return 0;
-    return !icmp_echo_type(key, 0);
 }
 
 static void log_push(ard_model *m, const packet *p)
@@ -686,41 +445,40 @@ static void finish_packet(ard_model *m, packet *p)
 static void process_packet(ard_model *m, packet *p)
 {
     ard_pkt_result *r = &p->result;
-    stamps s = take_stamps(m, r->slot);
-    unsigned action;
-    unsigned rule;
+    ard_flow_op op;
+    ard_flow_op_result res;
 
-    r->epoch = s.epoch;
-    r->now_us = s.now;
-    r->fmark = s.fmark;
-    r->frule = s.frule;
+    slot_op(m, r->slot, ARD_OP_PKT, &op);
+    op.port = r->port;
+    op.key = r->key;
+    r->epoch = op.epoch;
+    r->now_us = op.now_us;
+    r->fmark = op.fmark;
+    r->frule = op.frule;
 
-    if (r->key.exc != ARD_EXC_NONE) {
-        stat_pulse(m, ARD_STAT_EXCEPTION);
-        verdict(r, (m->exc_action >> r->key.exc) & 1, ARD_RSN_EXCEPTION,
-                ARD_RULE_NONE, 0);
-    } else if (!m->policy_valid[s.epoch]) {
-        verdict(r, m->nopolicy_action & 1, ARD_RSN_NO_POLICY, ARD_RULE_NONE,
-                0);
-    } else {
+    /* Classify only what rows 1 and 2 leave */
+    if (r->key.exc == ARD_EXC_NONE && op.policy_valid) {
         r->classified = 1;
-        r->cls = ard_classify_linear(m->rules[s.epoch], m->rule_count[s.epoch],
-                                     m->overlay, ARD_OVL_RULES, &r->key);
+        r->cls = ard_classify_linear(m->rules[op.epoch],
+                                     m->rule_count[op.epoch], m->overlay,
+                                     ARD_OVL_RULES, &r->key);
         if (!r->cls.match)
             r->cls.action = m->default_action & 3;
-        action = r->cls.action;
-        rule = r->cls.rule;
-        if (stateless(&r->key)) {
-            if (action == ARD_ACT_DENY)
-                verdict(r, 0,
-                        r->cls.match ? ARD_RSN_DENY_RULE : ARD_RSN_DEFAULT,
-                        rule, 0);
-            else
-                verdict(r, 1, ARD_RSN_FWD_STATELESS, rule, 0);
-        } else {
-            flow_packet(m, r, &s, action, rule, r->cls.match);
-        }
+        op.cls = r->cls;
     }
+
+    run_op(m, r->slot, &op, &res);
+    verdict(r, res.fwd, res.reason, res.rule, res.state);
+    r->flow_access = res.keyed && op.policy_valid;
+    r->side = res.side;
+    r->hit = res.hit;
+    r->inserted = res.inserted;
+    r->removed = res.removed != 0;
+    r->revalidated = res.revalidated;
+    r->placed = res.placed;
+    r->table = res.table;
+    r->bucket = res.bucket;
+    r->way = res.way;
     finish_packet(m, p);
 }
 
@@ -765,26 +523,12 @@ static void sweep_settle(sweep_wait *wait, uint64_t cycle)
 
 static void scan_step(ard_model *m, uint64_t slot)
 {
-    stamps s = take_stamps(m, slot);
-    unsigned t;
-    unsigned w;
+    ard_flow_op op;
+    ard_flow_op_result res;
 
-    for (t = 0; t < ARD_FT_TABLES; t++) {
-        for (w = 0; w < ARD_FT_WAYS; w++) {
-            ard_flow_entry *e = &m->flow[t][m->scan_index][w];
-
-            if (!e->valid)
-                continue;
-            if (!live(e, &s)) {
-                e->valid = 0;
-                stat_pulse(m, ARD_STAT_REMOVE);
-                continue;
-            }
-            e->fmark = s.fmark;
-            if (e->gen != s.gen)
-                e->gen = (s.gen - 1) & 3;
-        }
-    }
+    slot_op(m, slot, ARD_OP_SCAN, &op);
+    op.scan = m->scan_index;
+    run_op(m, slot, &op, &res);
     sweep_step(&m->flush, m->scan_index, slot, m->config.scan_writeback);
     sweep_step(&m->reval, m->scan_index, slot, m->config.scan_writeback);
     m->scan_index = (m->scan_index + 1) % ARD_FT_BUCKETS;
@@ -1156,102 +900,74 @@ static void rsp_clear(ard_flow_rsp *rsp, unsigned status)
     rsp->rule = ARD_RULE_NONE;
 }
 
-static void rsp_entry(ard_flow_rsp *rsp, unsigned status,
-                      const ard_flow_entry *e, const stamps *s)
+static void rsp_from(ard_flow_rsp *rsp, const ard_flow_op_result *res)
 {
     if (!rsp)
         return;
-    rsp->status = status;
-    rsp->state = e->state;
-    rsp->age_us = s->now - e->seen;
-    rsp->rule = e->rule;
-    rsp->timeout_us = e->tmo;
+    rsp->status = res->status;
+    rsp->state = res->host_state;
+    rsp->age_us = res->age_us;
+    rsp->rule = res->host_rule;
+    rsp->timeout_us = res->timeout_us;
 }
 
-static int state_fits(const ard_flow_key *key, unsigned state)
+/* Run a host flow command in the next maintenance slot it may take */
+static unsigned host_command(ard_model *m, ard_flow_op *op, ard_flow_rsp *rsp,
+                             uint64_t *slot)
 {
-    if (key->proto == ARD_PROTO_TCP)
-        return state >= ARD_ST_SYN_SENT && state <= ARD_ST_CLOSED;
-    if (key->proto == ARD_PROTO_UDP)
-        return state == ARD_ST_UDP_NEW || state == ARD_ST_UDP_REPLIED;
-    if ((key->fam == 0 && key->proto == ARD_PROTO_ICMP) ||
-        (key->fam == 1 && key->proto == ARD_PROTO_ICMPV6)) {
-        unsigned type = key->dport >> 8;
-        int echo = key->fam == 0 ? (type == 8 || type == 0)
-                                 : (type == 128 || type == 129);
+    ard_flow_op_result res;
+    ard_flow_op stamped;
+    uint64_t c = host_slot(m);
 
-        return echo &&
-               (state == ARD_ST_ICMP_NEW || state == ARD_ST_ICMP_REPLIED);
-    }
-    return 0;
+    if (slot)
+        *slot = c;
+    slot_op(m, c, op->kind, &stamped);
+    stamped.key = op->key;
+    stamped.host_state = op->host_state;
+    stamped.host_timeout_us = op->host_timeout_us;
+    stamped.host_rule = op->host_rule;
+    run_op(m, c, &stamped, &res);
+    rsp_from(rsp, &res);
+    host_done(m, c);
+    return res.status;
 }
 
 static unsigned do_insert(ard_model *m, const ard_flow_key *key,
                           unsigned state, uint32_t timeout, unsigned rule,
                           ard_flow_rsp *rsp, uint64_t *slot)
 {
-    stamps s;
-    lookup l;
-    ard_flow_entry *e;
-    unsigned status;
-    uint64_t c;
+    ard_flow_op op;
 
-    if (!state_fits(key, state) || timeout < MIN_TIMEOUT ||
-        timeout > MAX_TIMEOUT) {
+    memset(&op, 0, sizeof(op));
+    op.kind = ARD_OP_INSERT;
+    host_key(key, &op.key);
+    op.host_state = state;
+    op.host_timeout_us = timeout;
+    op.host_rule = rule & 0x1fff;
+
+    /* A refused insert takes no maintenance slot */
+    if (!ard_ftab_insert_fits(&op.key, state, timeout)) {
         rsp_clear(rsp, ARD_CS_BAD_CMD);
         return ARD_CS_BAD_CMD;
     }
-    c = host_slot(m);
-    if (slot)
-        *slot = c;
-    s = take_stamps(m, c);
-    l.side = ard_canon_flow_key(key, l.key);
-    find(m, &l, &s);
-    if (l.hit) {
-        status = ARD_CS_EXISTS;
-    } else if (place(m, &l, &s)) {
-        status = ARD_CS_DONE;
-        stat_pulse(m, ARD_STAT_INSERT);
-    } else {
-        host_done(m, c);
-        rsp_clear(rsp, ARD_CS_TABLE_FULL);
-        return ARD_CS_TABLE_FULL;
-    }
-    e = slot_of(m, &l);
-    host_entry(e, &l, state, timeout, rule & 0x1fff, &s);
-    rsp_entry(rsp, status, e, &s);
-    host_done(m, c);
-    return status;
+    return host_command(m, &op, rsp, slot);
 }
 
 static unsigned do_lookup(ard_model *m, const ard_flow_key *key, int remove,
                           ard_flow_rsp *rsp, uint64_t *slot)
 {
-    stamps s;
-    lookup l;
-    uint64_t c = host_slot(m);
+    ard_flow_op op;
 
-    if (slot)
-        *slot = c;
-    s = take_stamps(m, c);
-    l.side = ard_canon_flow_key(key, l.key);
-    find(m, &l, &s);
-    if (!l.hit) {
-        host_done(m, c);
-        rsp_clear(rsp, ARD_CS_NOT_FOUND);
-        return ARD_CS_NOT_FOUND;
-    }
-    rsp_entry(rsp, ARD_CS_DONE, slot_of(m, &l), &s);
-    if (remove) {
-        slot_of(m, &l)->valid = 0;
-        stat_pulse(m, ARD_STAT_REMOVE);
-    }
-    host_done(m, c);
-    return ARD_CS_DONE;
+    memset(&op, 0, sizeof(op));
+    op.kind = remove ? ARD_OP_DELETE : ARD_OP_QUERY;
+    host_key(key, &op.key);
+    return host_command(m, &op, rsp, slot);
 }
 
 static unsigned do_flush(ard_model *m, unsigned rule, uint64_t *slot)
 {
+    ard_flow_op op;
+    ard_flow_op_result res;
     uint64_t c;
 
     if (rule >= ARD_NUM_RULES)
@@ -1263,8 +979,12 @@ static unsigned do_flush(ard_model *m, unsigned rule, uint64_t *slot)
     c = host_slot(m);
     if (slot)
         *slot = c;
+
+    /* The flush slot already carries the new mark and rule */
     m->fmark ^= 1;
     m->frule = rule;
+    slot_op(m, c, ARD_OP_FLUSH, &op);
+    run_op(m, c, &op, &res);
     m->flush.busy = 1;
     m->flush.started = 0;
     m->flush.after = c + 1;
@@ -1322,6 +1042,7 @@ static unsigned do_cnt_clear(ard_model *m, unsigned rule, int all)
  * and takes no sequence number */
 static void completed(ard_model *m, unsigned status)
 {
+    m->salt_locked = 1;
     m->irq_status |= IRQ_CMD_DONE;
     if (status == ARD_CS_BAD_CMD || status == ARD_CS_TABLE_FULL ||
         status == ARD_CS_BUSY || status == ARD_CS_REFUSED)
@@ -1397,21 +1118,23 @@ int ard_model_flow_find(const ard_model *m, const ard_flow_key *key,
                         ard_flow_entry *entry, unsigned *table,
                         unsigned *bucket, unsigned *way)
 {
-    stamps s = take_stamps(m, m->now);
-    lookup l;
+    ard_flow_op op;
+    unsigned t;
+    unsigned b;
+    unsigned w;
 
-    l.side = ard_canon_flow_key(key, l.key);
-    find(m, &l, &s);
-    if (!l.hit)
+    inspect_op(m, &op);
+    host_key(key, &op.key);
+    if (!ard_ftab_find(m->ftab, &op, &t, &b, &w))
         return 0;
     if (entry)
-        *entry = m->flow[l.table][l.bucket[l.table]][l.way];
+        *entry = m->ftab->entry[t][b][w];
     if (table)
-        *table = l.table;
+        *table = t;
     if (bucket)
-        *bucket = l.bucket[l.table];
+        *bucket = b;
     if (way)
-        *way = l.way;
+        *way = w;
     return 1;
 }
 
@@ -1421,22 +1144,15 @@ const ard_flow_entry *ard_model_flow_slot(const ard_model *m, unsigned table,
     if (table >= ARD_FT_TABLES || bucket >= ARD_FT_BUCKETS ||
         way >= ARD_FT_WAYS)
         return NULL;
-    return &m->flow[table][bucket][way];
+    return &m->ftab->entry[table][bucket][way];
 }
 
 unsigned ard_model_flow_live(const ard_model *m)
 {
-    stamps s = take_stamps(m, m->now);
-    unsigned count = 0;
-    unsigned t;
-    unsigned b;
-    unsigned w;
+    ard_flow_op op;
 
-    for (t = 0; t < ARD_FT_TABLES; t++)
-        for (b = 0; b < ARD_FT_BUCKETS; b++)
-            for (w = 0; w < ARD_FT_WAYS; w++)
-                count += live(&m->flow[t][b][w], &s);
-    return count;
+    inspect_op(m, &op);
+    return ard_ftab_live_count(m->ftab, &op);
 }
 
 /* Register interface */
@@ -1592,9 +1308,13 @@ int ard_model_reg_write(ard_model *m, uint32_t addr, uint32_t data)
         m->irq_enable = data & 0x3f;
         return 0;
     case RM_SALT0:
+        if (m->salt_locked)
+            return 2;
         m->salt0 = data;
         return 0;
     case RM_SALT1:
+        if (m->salt_locked)
+            return 2;
         m->salt1 = data;
         return 0;
     case RM_DEFAULT_ACTION:
@@ -1652,6 +1372,7 @@ int ard_model_reg_write(ard_model *m, uint32_t addr, uint32_t data)
 
         if (m->cmd_count == CMD_DEPTH)
             return 2;
+        m->salt_locked = 1;
         cmd = &m->cmd_fifo[m->cmd_count++];
         cmd->opcode = data & 0xf;
         cmd->seq = m->seq;

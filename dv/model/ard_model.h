@@ -232,7 +232,8 @@ typedef struct ard_window {
 } ard_window;
 
 /* Flow table inspection for tests: the entry a key would hit now (live
- * at the current time), with its place. Returns 1 when found. */
+ * at the current time, or under the stamps of the latest
+ * ard_model_flow_op), with its place. Returns 1 when found. */
 typedef struct ard_flow_entry {
     unsigned valid;
     uint8_t key[38];          /* canonical key bytes, byte i = K[8i+7:8i] */
@@ -253,6 +254,127 @@ int ard_model_flow_find(const ard_model *m, const ard_flow_key *key,
 const ard_flow_entry *ard_model_flow_slot(const ard_model *m, unsigned table,
                                           unsigned bucket, unsigned way);
 unsigned ard_model_flow_live(const ard_model *m);
+
+/*
+ * Flow-table operations
+ *
+ * The whole-block model turns every slot that reaches the flow table (a
+ * packet, a scanner step, a host flow command or a flush) into one
+ * ard_flow_op and runs it on its flow table. ard_model_flow_op() runs
+ * such an operation as given, with the stamps, classification and
+ * settings that a unit testbench also drives into the design, and so
+ * enters the same model at the flow table. Give the operations in slot
+ * order, one call per slot. A model driven this way must not also be
+ * given frames or host calls, which take their stamps and settings from
+ * the model's own slots and registers.
+ */
+typedef struct ard_flow_op {
+    unsigned kind;            /* ARD_OP_* */
+    unsigned port;            /* port of a packet */
+
+    /* Stamps of the slot. The epoch only travels with the operation,
+     * since the policy fields below are already those of its bank. */
+    unsigned epoch;
+    unsigned fmark;           /* flush mark */
+    unsigned frule;           /* flush rule, ARD_RULE_NONE before any flush */
+    uint32_t now_us;
+    unsigned scan;            /* bucket index of a scanner step */
+
+    /* FLOW_INSERT arguments */
+    unsigned host_state;
+    uint32_t host_timeout_us;
+    unsigned host_rule;
+
+    /* Parsed key of a packet. A host command fills FAM, SRC, DST, SPORT,
+     * DPORT and PROTO with the originator as source, the rest zero. */
+    ard_key key;
+
+    /* Classification of a packet, the action after DEFAULT_ACTION */
+    ard_match cls;
+
+    /* Policy-valid bit and generation of the stamped bank */
+    unsigned policy_valid;
+    unsigned policy_gen;
+
+    /* Registers, as the register map holds them */
+    uint32_t salt0;
+    uint32_t salt1;
+    uint32_t timeouts[ARD_NUM_TIMEOUTS];
+    uint32_t nopolicy_action;
+    uint32_t collision_action;
+    uint32_t exc_action;
+} ard_flow_op;
+
+typedef struct ard_flow_op_result {
+    /* Verdict of a packet */
+    int verdict_valid;
+    unsigned port;
+    unsigned seq;             /* PSEQ of the key */
+    unsigned fwd;
+    unsigned reason;
+    unsigned rule;
+    unsigned state;
+
+    /* Result of an insert, query or delete. An insert carries no entry
+     * fields: state 0, age 0, rule NONE and timeout 0. */
+    int host_valid;
+    unsigned status;
+    unsigned host_state;
+    uint32_t age_us;
+    unsigned host_rule;
+    uint32_t timeout_us;
+
+    /* Statistics pulses of the operation, bit i for STAT[i]. Only
+     * EXCEPTION, COLLISION, OUT_OF_STATE, INSERT and REMOVE come from the
+     * flow table, each at most once per operation. */
+    uint32_t stat;
+
+    /* Canonical key, side and candidate bucket of each table, for a host
+     * command and for a packet without an exception class that row 3 of
+     * the verdict order leaves to the flow table */
+    int keyed;
+    uint8_t canon[38];
+    unsigned side;
+    unsigned candidate[ARD_FT_TABLES];
+
+    /* Entry touched; table, bucket and way are meaningful when placed */
+    int hit;
+    int inserted;
+    int revalidated;
+    unsigned removed;         /* entries removed */
+    int placed;
+    unsigned table;
+    unsigned bucket;
+    unsigned way;
+} ard_flow_op_result;
+
+/* Return values of ard_model_flow_op */
+enum {
+    ARD_FLOW_OP_DONE = 0,
+    /* A field exceeds its width or register range, or an insert fails
+     * the command check (BAD_CMD) and would never reach the flow table.
+     * Nothing is changed. */
+    ARD_FLOW_OP_REFUSED = 1
+};
+
+/* An operation of kind ARD_OP_NONE with the registers at their reset
+ * values, flush rule NONE and classification rule NONE */
+void ard_flow_op_init(ard_flow_op *op);
+
+/* Run one operation on the flow table of m. result (may be NULL) is
+ * filled as described above, and the pulses also count in the model's
+ * statistics. After this call the inspection calls below read the table
+ * under the stamps of the latest operation. */
+unsigned ard_model_flow_op(ard_model *m, const ard_flow_op *op,
+                           ard_flow_op_result *result);
+
+/* Called with every flow-table operation that the whole-block model runs,
+ * in slot order, and with the slot cycle; fn NULL stops it. A unit
+ * testbench can replay these operations into the design. */
+typedef void (*ard_flow_trace_fn)(void *user, uint64_t cycle,
+                                  const ard_flow_op *op,
+                                  const ard_flow_op_result *result);
+void ard_model_flow_trace(ard_model *m, ard_flow_trace_fn fn, void *user);
 
 /* Pack an entry into the ARD_FE_* layout (ARD_WORDS(ARD_FE_W) words) */
 void ard_flow_entry_pack(const ard_flow_entry *entry, uint32_t *vec);

@@ -33,7 +33,8 @@ $(MODEL_BUILD)/test_%: $(MODEL_DIR)/test_%.c $(MODEL_LIB) $(MODEL_HDR)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) $(MODEL_INCLUDES) -o $@ $< $(MODEL_LIB)
 
-model-selftest: $(MODEL_BUILD)/test_selftest $(MODEL_TOOLS)
+model-selftest: $(MODEL_BUILD)/test_selftest $(MODEL_BUILD)/test_headers $(MODEL_TOOLS)
+	$(MODEL_BUILD)/test_headers
 	$(MODEL_BUILD)/test_selftest rtl/ard_defs.vh $(MODEL_BUILD)
 
 model-placement: $(MODEL_BUILD)/test_placement

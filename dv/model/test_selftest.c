@@ -265,6 +265,13 @@ static void test_defines(const char *path)
         {"ARD_ST_ICMP_REPLIED", ARD_ST_ICMP_REPLIED},
         {"ARD_STAT_LOG_DROP", ARD_STAT_LOG_DROP},
         {"ARD_STAT_REMOVE", ARD_STAT_REMOVE},
+        {"ARD_OP_NONE", ARD_OP_NONE},
+        {"ARD_OP_PKT", ARD_OP_PKT},
+        {"ARD_OP_SCAN", ARD_OP_SCAN},
+        {"ARD_OP_INSERT", ARD_OP_INSERT},
+        {"ARD_OP_QUERY", ARD_OP_QUERY},
+        {"ARD_OP_DELETE", ARD_OP_DELETE},
+        {"ARD_OP_FLUSH", ARD_OP_FLUSH},
     };
     char line[512];
     unsigned found = 0;
@@ -485,6 +492,42 @@ static void test_parser(void)
     CHECK_EQ(parse_class(&f), 0, "extension ending at byte 190");
     put16(f.data + at + 4, 0);
     CHECK_EQ(parse_class(&f), ARD_EXC_IPV6_HDR, "payload length 0");
+
+    /* The specification gives IPV6_EXT for a negative L4 length also when
+     * the walk stops at a fragment header */
+    at = put_eth(&f, 0, 0x86dd);
+    l4 = put_ipv6(&f, at, 44, 4, 1, 2);
+    f.data[l4] = ARD_PROTO_TCP;
+    put16(f.data + l4 + 2, 1 << 3);
+    f.len = l4 + 8 + 20;
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV6_EXT, "fragment header past L4");
+
+    /* It checks each extension header in this order: the limit of four,
+     * its first bytes inside the frame, the 192-byte limit, the whole
+     * header inside the frame */
+    l4 = put_ipv6(&f, at, 60, 4 * 8, 1, 2);
+    {
+        unsigned i;
+
+        for (i = 0; i < 4; i++) {
+            f.data[l4 + 8 * i] = 60;
+            f.data[l4 + 8 * i + 1] = 0;
+        }
+    }
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV6_EXT,
+             "fifth extension header past the frame end");
+    l4 = put_ipv6(&f, at, 60, 136, 1, 2);
+    f.data[l4] = 60;
+    f.data[l4 + 1] = 16;
+    CHECK_EQ(l4 + 136, 190, "second extension header at byte 190");
+    CHECK_EQ(parse_class(&f), ARD_EXC_L3_TRUNC,
+             "extension header bytes past the frame end");
+    put16(f.data + at + 4, 138);
+    f.len += 2;
+    f.data[l4 + 136] = ARD_PROTO_UDP;
+    f.data[l4 + 137] = 0;
+    CHECK_EQ(parse_class(&f), ARD_EXC_IPV6_EXT,
+             "192-byte limit before the header end past the frame");
 
     /* ICMP echo and ICMPv6 */
     at = put_eth(&f, 0, 0x0800);
@@ -949,6 +992,80 @@ static void test_window(void)
     seg = seg_of(0x80000000u + 50, 0, F_RST, 0, 0);
     CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CHECK, &seg, timeouts),
              ARD_TCP_REMOVE, "RST in window");
+
+    /* The specification takes an acknowledgment compared with the END of
+     * an unknown record as met, so a host-inserted entry in SYN_SENT or
+     * SYN_RECV can complete its handshake */
+    memset(&e, 0, sizeof(e));
+    e.valid = 1;
+    e.state = ARD_ST_SYN_SENT;
+    e.host = 1;
+    e.wr[0].unknown = e.wr[1].unknown = 1;
+    e.wr[0].scale = e.wr[1].scale = 14;
+    seg = seg_of(server, 0x12345678u, F_SYN | F_ACK, 4000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_ACCEPT, "host SYN_SENT: SYN+ACK, any ack");
+    CHECK_EQ(e.state, ARD_ST_SYN_RECV, "host SYN_SENT: SYN_RECV");
+    CHECK_EQ(e.wr[1].unknown, 0, "host SYN_SENT: responder filled");
+    CHECK_EQ(e.wr[0].unknown, 1, "host SYN_SENT: originator still unknown");
+    seg = seg_of(client, server + 2, F_ACK, 1000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_REJECT, "host SYN_RECV: ACK of the wrong END");
+    seg = seg_of(client, server + 1, F_ACK, 1000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_ACCEPT, "host SYN_RECV: handshake ACK");
+    CHECK_EQ(e.state, ARD_ST_ESTABLISHED, "host handshake: ESTABLISHED");
+
+    memset(&e, 0, sizeof(e));
+    e.valid = 1;
+    e.state = ARD_ST_SYN_RECV;
+    e.host = 1;
+    e.orig = 1;
+    e.wr[0].unknown = e.wr[1].unknown = 1;
+    e.wr[0].scale = e.wr[1].scale = 14;
+    seg = seg_of(client, 0x55555555u, F_ACK, 1000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_ACCEPT, "host SYN_RECV: ACK with both records unknown");
+    CHECK_EQ(e.state, ARD_ST_ESTABLISHED, "host SYN_RECV: ESTABLISHED");
+
+    memset(&e, 0, sizeof(e));
+    e.valid = 1;
+    e.state = ARD_ST_SYN_SENT;
+    e.host = 1;
+    e.wr[0].unknown = e.wr[1].unknown = 1;
+    seg = seg_of(server, 0x0badcafeu, F_RST | F_ACK, 0, 0);
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CHECK, &seg, timeouts),
+             ARD_TCP_REMOVE, "host SYN_SENT: RST+ACK, any ack");
+
+    /* The specification says a retransmitted SYN or SYN+ACK in SYN_RECV
+     * does not refill its sender's record */
+    memset(&e, 0, sizeof(e));
+    e.valid = 1;
+    e.state = ARD_ST_SYN_SENT;
+    e.orig = 1;
+    e.wr[1].end = client + 1;
+    e.wr[1].maxwin = 1000;
+    e.wr[1].maxend = client + 1 + 1000;
+    e.wr[1].scale = 3;
+    e.wr[0].unknown = 1;
+    seg = seg_of(server, client + 1, F_SYN | F_ACK, 4000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "SYN+ACK");
+    seg = seg_of(client, 0, F_SYN, 500, 0);
+    seg.wsok = 1;
+    seg.wscale = 7;
+    CHECK_EQ(ard_tcp_step(&e, 1, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "retransmitted SYN in SYN_RECV");
+    CHECK_EQ(e.state, ARD_ST_SYN_RECV, "retransmitted SYN keeps SYN_RECV");
+    CHECK_EQ(e.wr[1].maxwin, 1000, "retransmitted SYN keeps MAXWIN");
+    CHECK_EQ(e.wr[1].scale, 3, "retransmitted SYN keeps SCALE");
+    seg = seg_of(server, client + 1, F_SYN | F_ACK, 100, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_ACCEPT, "retransmitted SYN+ACK in SYN_RECV");
+    CHECK_EQ(e.wr[0].maxwin, 4000, "retransmitted SYN+ACK keeps MAXWIN");
+    seg = seg_of(server, client + 2, F_SYN | F_ACK, 4000, 0);
+    CHECK_EQ(ard_tcp_step(&e, 0, ARD_ACT_CREATE, &seg, timeouts),
+             ARD_TCP_REJECT, "SYN+ACK of the wrong END in SYN_RECV");
 }
 
 /* Whole-model scenarios */
@@ -1114,6 +1231,34 @@ static void test_model(void)
              ARD_CS_BAD_CMD, "timeout below 1 ms");
     CHECK_EQ(ard_flow_insert(dev, &key, ARD_ST_ESTABLISHED, 2000),
              ARD_CS_EXISTS, "insert over a live entry");
+
+    /* The specification requires an ICMP or ICMPv6 key to be an echo
+     * message, type 8 or 128 or the replies 0 and 129 */
+    {
+        ard_flow_key icmp = key;
+
+        icmp.proto = ARD_PROTO_ICMP;
+        icmp.sport = 0x1234;
+        icmp.dport = 0x0300;
+        CHECK_EQ(ard_flow_insert(dev, &icmp, ARD_ST_ICMP_NEW, 2000),
+                 ARD_CS_BAD_CMD, "ICMP unreachable key");
+        icmp.dport = 0x8000;
+        CHECK_EQ(ard_flow_insert(dev, &icmp, ARD_ST_ICMP_NEW, 2000),
+                 ARD_CS_BAD_CMD, "ICMPv6 echo type on ICMP");
+        icmp.dport = 0x0000;
+        CHECK_EQ(ard_flow_insert(dev, &icmp, ARD_ST_ICMP_REPLIED, 2000),
+                 ARD_CS_DONE, "ICMP echo reply key");
+        icmp.dport = 0x0800;
+        CHECK_EQ(ard_flow_insert(dev, &icmp, ARD_ST_ICMP_NEW, 2000),
+                 ARD_CS_EXISTS, "echo request finds the reply's entry");
+        icmp.fam = 1;
+        icmp.proto = ARD_PROTO_ICMPV6;
+        icmp.dport = 0x8100;
+        CHECK_EQ(ard_flow_insert(dev, &icmp, ARD_ST_ICMP_NEW, 2000),
+                 ARD_CS_DONE, "ICMPv6 echo reply key");
+        CHECK_EQ(ard_flow_delete(dev, &icmp, &rsp), ARD_CS_DONE,
+                 "delete the ICMPv6 entry");
+    }
     t = ard_model_time(m) + 10;
     frame_tcp(&f, server, client, 80, 40000, 777777, 0, F_ACK, 10);
     r = outcome(m, 1, submit(m, 1, &f, t));
@@ -1344,6 +1489,524 @@ static void test_model_rows(void)
     ard_model_free(m);
 }
 
+/* Flow-table operations */
+
+static void op_key(ard_key *key, uint32_t src, uint32_t dst, unsigned sport,
+                   unsigned dport, unsigned proto)
+{
+    memset(key, 0, sizeof(*key));
+    put32(key->src, src);
+    put32(key->dst, dst);
+    key->sport = (uint16_t)sport;
+    key->dport = (uint16_t)dport;
+    key->proto = (uint8_t)proto;
+}
+
+static void op_tcp(ard_flow_op *op, uint32_t src, uint32_t dst,
+                   unsigned sport, unsigned dport, uint32_t seq, uint32_t ack,
+                   unsigned flags)
+{
+    op->kind = ARD_OP_PKT;
+    op_key(&op->key, src, dst, sport, dport, ARD_PROTO_TCP);
+    op->key.seq = seq;
+    op->key.ack = ack;
+    op->key.flags = (uint8_t)flags;
+    op->key.win = 8000;
+}
+
+static void op_host(ard_flow_op *op, unsigned kind, uint32_t src, uint32_t dst,
+                    unsigned sport, unsigned dport, unsigned proto)
+{
+    op->kind = kind;
+    op_key(&op->key, src, dst, sport, dport, proto);
+}
+
+static void test_flow_ops(void)
+{
+    ard_model *m = ard_model_new(NULL);
+    ard_flow_op op;
+    ard_flow_op_result res;
+    ard_rand rand;
+    const uint32_t client = 0x0a000002u;
+    const uint32_t server = 0x0a000001u;
+    uint32_t removes;
+    unsigned bucket = 0;
+    unsigned fullest = 0;
+    unsigned i;
+
+    printf("  flow-table operations\n");
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op.now_us = 100;
+
+    /* The specification gives an insert completion no entry fields */
+    op_host(&op, ARD_OP_INSERT, client, server, 40000, 8080, ARD_PROTO_TCP);
+    op.host_state = ARD_ST_SYN_SENT;
+    op.host_timeout_us = 5000;
+    op.host_rule = 7;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "insert");
+    CHECK(res.host_valid && !res.verdict_valid, "insert answers as a host op");
+    CHECK_EQ(res.status, ARD_CS_DONE, "insert status");
+    CHECK_EQ(res.host_state, 0, "insert state field");
+    CHECK_EQ(res.age_us, 0, "insert age field");
+    CHECK_EQ(res.host_rule, ARD_RULE_NONE, "insert rule field");
+    CHECK_EQ(res.timeout_us, 0, "insert timeout field");
+    CHECK_EQ(res.stat, 1u << ARD_STAT_INSERT, "insert pulses INSERT");
+    CHECK(res.keyed && res.placed && res.inserted, "insert placed");
+    CHECK_EQ(res.side, 1, "originator 10.0.0.2 is the high endpoint");
+    op.now_us = 150;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "insert again");
+    CHECK_EQ(res.status, ARD_CS_EXISTS, "insert over a live entry");
+    CHECK_EQ(res.host_rule, ARD_RULE_NONE, "EXISTS carries no rule");
+    CHECK_EQ(res.stat, 0, "EXISTS pulses nothing");
+
+    /* Handshake of the host entry under a CHECK rule */
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op.now_us = 200;
+    op.cls.match = 1;
+    op.cls.action = ARD_ACT_CHECK;
+    op.cls.rule = 9;
+    op.port = 1;
+    op_tcp(&op, server, client, 8080, 40000, 70000, 0xdeadbeefu,
+           F_SYN | F_ACK);
+    op.key.pseq = 33;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "SYN+ACK");
+    CHECK(res.verdict_valid && !res.host_valid, "packet answers a verdict");
+    CHECK_EQ(res.port, 1, "verdict port");
+    CHECK_EQ(res.seq, 33, "verdict PSEQ");
+    CHECK_EQ(res.reason, ARD_RSN_FWD_FLOW, "SYN+ACK on a host SYN_SENT entry");
+    CHECK_EQ(res.state, ARD_ST_SYN_RECV, "host entry in SYN_RECV");
+    CHECK_EQ(res.rule, 9, "verdict rule");
+    op.port = 0;
+    op.now_us = 210;
+    op_tcp(&op, client, server, 40000, 8080, 123, 70001, F_ACK);
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "ACK");
+    CHECK_EQ(res.state, ARD_ST_ESTABLISHED, "host handshake completes");
+    CHECK_EQ(res.stat, 0, "accepted packet pulses nothing");
+
+    /* Query and delete return the entry */
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op.now_us = 260;
+    op.timeouts[ARD_TIMEOUT_INDEX(ARD_ST_ESTABLISHED)] = 777000;
+    op_host(&op, ARD_OP_QUERY, client, server, 40000, 8080, ARD_PROTO_TCP);
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "query");
+    CHECK_EQ(res.status, ARD_CS_DONE, "query status");
+    CHECK_EQ(res.host_state, ARD_ST_ESTABLISHED, "query state");
+    CHECK_EQ(res.age_us, 50, "query age");
+    CHECK_EQ(res.host_rule, 7, "query rule");
+    CHECK_EQ(res.timeout_us, ARD_TIMEOUT_RESET_ESTABLISHED,
+             "timeout taken from the register of the ACK's slot");
+    op.kind = ARD_OP_DELETE;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "delete");
+    CHECK_EQ(res.status, ARD_CS_DONE, "delete status");
+    CHECK_EQ(res.stat, 1u << ARD_STAT_REMOVE, "delete pulses REMOVE");
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "delete again");
+    CHECK_EQ(res.status, ARD_CS_NOT_FOUND, "deleted entry is gone");
+
+    /* The specification counts a scanner step that removes several
+     * entries once in REMOVE. Fill the table with short-lived entries
+     * and scan the bucket index that holds the most. */
+    ard_rand_seed(&rand, 15);
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op.now_us = 1000;
+    op.host_state = ARD_ST_UDP_NEW;
+    op.host_timeout_us = 1000;
+    for (i = 0; i < 3000; i++) {
+        op_host(&op, ARD_OP_INSERT, (uint32_t)ard_rand_next(&rand), server,
+                1000, 53, ARD_PROTO_UDP);
+        CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE,
+                 "short-lived insert");
+    }
+    for (i = 0; i < ARD_FT_BUCKETS; i++) {
+        unsigned count = 0;
+        unsigned table;
+        unsigned way;
+
+        for (table = 0; table < ARD_FT_TABLES; table++)
+            for (way = 0; way < ARD_FT_WAYS; way++)
+                count += ard_model_flow_slot(m, table, i, way)->valid;
+        if (count > fullest) {
+            fullest = count;
+            bucket = i;
+        }
+    }
+    CHECK(fullest >= 2, "a bucket index with several entries");
+    removes = ard_model_stat(m, ARD_STAT_REMOVE);
+    ard_flow_op_init(&op);
+    op.kind = ARD_OP_SCAN;
+    op.policy_valid = 1;
+    op.now_us = 2001;
+    op.scan = bucket;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "scanner step");
+    CHECK_EQ(res.removed, fullest, "scanner step removes every entry");
+    CHECK_EQ(res.stat, 1u << ARD_STAT_REMOVE, "one REMOVE pulse");
+    CHECK_EQ(ard_model_stat(m, ARD_STAT_REMOVE) - removes, 1,
+             "REMOVE counts the step once");
+    CHECK(!res.verdict_valid && !res.host_valid,
+          "scanner step answers nothing");
+    printf("    scanner step removed %u entries of bucket %u\n", fullest,
+           bucket);
+
+    /* The specification requires an ICMP key to be an echo message of its
+     * own family, so other inserts never reach the flow table */
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op_host(&op, ARD_OP_INSERT, client, server, 0x77, 0x0300, ARD_PROTO_ICMP);
+    op.host_state = ARD_ST_ICMP_NEW;
+    op.host_timeout_us = 5000;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_REFUSED,
+             "ICMP unreachable insert");
+    op.key.dport = 0x0000;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE,
+             "ICMP echo reply insert");
+    op.key.dport = 0x8000;
+    op.key.proto = ARD_PROTO_ICMPV6;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_REFUSED,
+             "ICMPv6 echo on IPv4");
+    op.key.proto = ARD_PROTO_ICMP;
+    op.key.dport = 0x0800;
+    op.host_timeout_us = 999;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_REFUSED,
+             "timeout below 1 ms");
+
+    /* Fields outside their widths */
+    ard_flow_op_init(&op);
+    op.kind = ARD_OP_FLUSH + 1;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_REFUSED,
+             "unknown kind");
+    op.kind = ARD_OP_SCAN;
+    op.scan = ARD_FT_BUCKETS;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_REFUSED,
+             "scan index 1024");
+    op.scan = 0;
+    op.timeouts[3] = 0;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_REFUSED,
+             "timeout register 0");
+
+    /* Rows 1 and 2 */
+    ard_flow_op_init(&op);
+    op_tcp(&op, client, server, 1, 2, 0, 0, F_SYN);
+    op.key.exc = ARD_EXC_NON_IP;
+    op.exc_action = 1u << ARD_EXC_NON_IP;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "exception");
+    CHECK(res.fwd && res.reason == ARD_RSN_EXCEPTION &&
+              res.rule == ARD_RULE_NONE,
+          "exception forwarded by EXC_ACTION");
+    CHECK_EQ(res.stat, 1u << ARD_STAT_EXCEPTION, "exception pulse");
+    CHECK(!res.keyed, "exception has no flow key");
+    op.key.exc = ARD_EXC_NONE;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "no policy");
+    CHECK(!res.fwd && res.reason == ARD_RSN_NO_POLICY, "no policy drops");
+    CHECK(res.keyed, "a packet without policy is still hashed");
+
+    ard_model_free(m);
+}
+
+/* Flow-table operations replayed from the whole-block model */
+
+typedef struct replay {
+    ard_model *shadow;
+    unsigned ops;
+    unsigned kinds[ARD_OP_FLUSH + 1];
+    unsigned reasons[16];
+    unsigned removes;
+    unsigned differ;
+} replay;
+
+static int same_result(const ard_flow_op_result *a,
+                       const ard_flow_op_result *b)
+{
+    return a->verdict_valid == b->verdict_valid && a->port == b->port &&
+           a->seq == b->seq && a->fwd == b->fwd && a->reason == b->reason &&
+           a->rule == b->rule && a->state == b->state &&
+           a->host_valid == b->host_valid && a->status == b->status &&
+           a->host_state == b->host_state && a->age_us == b->age_us &&
+           a->host_rule == b->host_rule && a->timeout_us == b->timeout_us &&
+           a->stat == b->stat && a->keyed == b->keyed &&
+           memcmp(a->canon, b->canon, sizeof(a->canon)) == 0 &&
+           a->side == b->side &&
+           memcmp(a->candidate, b->candidate, sizeof(a->candidate)) == 0 &&
+           a->hit == b->hit && a->inserted == b->inserted &&
+           a->revalidated == b->revalidated && a->removed == b->removed &&
+           a->placed == b->placed && a->table == b->table &&
+           a->bucket == b->bucket && a->way == b->way;
+}
+
+static void replay_op(void *user, uint64_t cycle, const ard_flow_op *op,
+                      const ard_flow_op_result *res)
+{
+    replay *r = user;
+    ard_flow_op_result again;
+    unsigned status = ard_model_flow_op(r->shadow, op, &again);
+    int same = status == ARD_FLOW_OP_DONE && same_result(&again, res);
+
+    r->ops++;
+    r->kinds[op->kind <= ARD_OP_FLUSH ? op->kind : 0]++;
+    if (res->verdict_valid)
+        r->reasons[res->reason & 15]++;
+    if (op->kind == ARD_OP_SCAN && res->removed)
+        r->removes++;
+    if (!same && r->differ++ < 5)
+        fail("operation of kind %u in cycle %llu replays differently "
+             "(status %u, reason %u against %u, stat 0x%x against 0x%x)",
+             op->kind, (unsigned long long)cycle, status, again.reason,
+             res->reason, again.stat, res->stat);
+}
+
+/* A TCP flow of the replay traffic and where its handshake stands */
+typedef struct replay_flow {
+    uint32_t client_seq;
+    uint32_t server_seq;
+    unsigned phase;
+} replay_flow;
+
+static void test_flow_replay(void)
+{
+    static const unsigned services[4] = {80, 443, 23, 8080};
+    ard_model *m = ard_model_new(NULL);
+    ard_model *shadow = ard_model_new(NULL);
+    ard_dev *dev = ard_dev_model(m);
+    replay_flow flows[16];
+    replay ctx;
+    ard_rule rules[6];
+    ard_tables tables;
+    ard_rand rand;
+    frame f;
+    char reason[128];
+    uint64_t t;
+    unsigned event;
+    unsigned differ = 0;
+    unsigned i;
+
+    printf("  flow-table operations replayed from the whole-block model\n");
+    memset(&ctx, 0, sizeof(ctx));
+    ctx.shadow = shadow;
+    ard_model_flow_trace(m, replay_op, &ctx);
+    ard_rand_seed(&rand, 2026);
+
+    /* Deny telnet, create TCP 80, UDP 53 and ICMP, allow TCP 443, check
+     * the rest */
+    memset(rules, 0, sizeof(rules));
+    for (i = 0; i < 6; i++) {
+        rules[i].sport_hi = rules[i].dport_hi = 0xffff;
+        rules[i].proto_any = 1;
+        rules[i].action = ARD_ACT_CHECK;
+    }
+    rules[0].dport_lo = rules[0].dport_hi = 23;
+    rules[0].action = ARD_ACT_DENY;
+    rules[1].dport_lo = rules[1].dport_hi = 80;
+    rules[1].proto_any = 0;
+    rules[1].proto = ARD_PROTO_TCP;
+    rules[1].action = ARD_ACT_CREATE;
+    rules[2].dport_lo = rules[2].dport_hi = 53;
+    rules[2].proto_any = 0;
+    rules[2].proto = ARD_PROTO_UDP;
+    rules[2].action = ARD_ACT_CREATE;
+    rules[3].proto_any = 0;
+    rules[3].proto = ARD_PROTO_ICMP;
+    rules[3].action = ARD_ACT_CREATE;
+    rules[4].dport_lo = rules[4].dport_hi = 443;
+    rules[4].proto_any = 0;
+    rules[4].proto = ARD_PROTO_TCP;
+    rules[4].action = ARD_ACT_ALLOW;
+    CHECK(ard_compile(rules, 6, &tables, reason, sizeof(reason)) == 0,
+          "compile: %s", reason);
+    CHECK_EQ(ard_load_rules(dev, ARD_SHADOW, rules, 6, &tables), 0, "load");
+    CHECK_EQ(ard_commit(dev, 0), ARD_CS_DONE, "commit");
+
+    /* Short timeouts, so the scanner removes entries during the run */
+    CHECK_EQ(ard_reg_write(dev, ARD_REG_TIMEOUT(0), 1000), 0, "SYN_SENT");
+    CHECK_EQ(ard_reg_write(dev, ARD_REG_TIMEOUT(2), 1500), 0, "ESTABLISHED");
+    CHECK_EQ(ard_reg_write(dev, ARD_REG_TIMEOUT(5), 1200), 0, "UDP_NEW");
+    CHECK_EQ(ard_reg_write(dev, ARD_REG_EXC_ACTION, 1u << ARD_EXC_NON_IP), 0,
+             "EXC_ACTION");
+
+    for (i = 0; i < 16; i++) {
+        flows[i].client_seq = (uint32_t)ard_rand_next(&rand);
+        flows[i].server_seq = (uint32_t)ard_rand_next(&rand);
+        flows[i].phase = 0;
+    }
+
+    t = ard_model_time(m) + 10;
+    for (event = 0; event < 30000; event++) {
+        unsigned pick = ard_rand_below(&rand, 1000);
+        unsigned index = ard_rand_below(&rand, 16);
+        replay_flow *flow = &flows[index];
+        uint32_t client = 0x0a000001u + index;
+        uint32_t server = 0x0a010001u;
+        unsigned service = services[index % 4];
+
+        if (t <= ard_model_time(m))
+            t = ard_model_time(m) + 1;
+
+        if (pick < 700) {
+            /* TCP: the next handshake step, or now and then any segment */
+            unsigned from_client = 1;
+            unsigned flags = F_ACK;
+            uint32_t seq;
+            uint32_t ack;
+            unsigned paylen = 0;
+
+            switch (ard_rand_below(&rand, 8) ? flow->phase : 9) {
+            case 0:
+                flags = F_SYN;
+                flow->phase = 1;
+                break;
+            case 1:
+                from_client = 0;
+                flags = F_SYN | F_ACK;
+                flow->phase = 2;
+                break;
+            case 2:
+                flow->phase = 3;
+                break;
+            case 3:
+                from_client = ard_rand_below(&rand, 2);
+                paylen = ard_rand_below(&rand, 100);
+                if (ard_rand_below(&rand, 20) == 0) {
+                    flags = F_FIN | F_ACK;
+                    flow->phase = 4;
+                }
+                break;
+            case 4:
+                from_client = 0;
+                flags = F_FIN | F_ACK;
+                flow->phase = 5;
+                break;
+            case 5:
+                flow->phase = 0;
+                break;
+            default:
+                from_client = ard_rand_below(&rand, 2);
+                flags = ard_rand_below(&rand, 32);
+                if (ard_rand_below(&rand, 2))
+                    flow->phase = 0;
+                break;
+            }
+            seq = from_client ? flow->client_seq : flow->server_seq;
+            ack = from_client ? flow->server_seq : flow->client_seq;
+            if (ard_rand_below(&rand, 10) == 0)
+                seq += ard_rand_next(&rand) & 0xfffff;
+            if (from_client)
+                frame_tcp(&f, client, server, 40000 + index, service, seq,
+                          ack, flags, paylen);
+            else
+                frame_tcp(&f, server, client, service, 40000 + index, seq,
+                          ack, flags, paylen);
+            if (from_client)
+                flow->client_seq += paylen + ((flags & F_SYN) ? 1 : 0) +
+                                    (flags & F_FIN);
+            else
+                flow->server_seq += paylen + ((flags & F_SYN) ? 1 : 0) +
+                                    (flags & F_FIN);
+            submit(m, from_client ? 0 : 1, &f, t);
+        } else if (pick < 800) {
+            unsigned reply = ard_rand_below(&rand, 2);
+
+            frame_udp(&f, reply ? server : client, reply ? client : server,
+                      reply ? 53 : 5000 + index, reply ? 5000 + index : 53);
+            submit(m, reply, &f, t);
+        } else if (pick < 860) {
+            unsigned reply = ard_rand_below(&rand, 2);
+
+            frame_echo(&f, reply ? server : client, reply ? client : server,
+                       reply ? 0 : (ard_rand_below(&rand, 4) ? 8 : 3),
+                       index);
+            submit(m, reply, &f, t);
+        } else if (pick < 880) {
+            put_eth(&f, 0, 0x0806);
+            f.len = 60;
+            submit(m, ard_rand_below(&rand, 2), &f, t);
+        } else if (pick < 960) {
+            ard_flow_key key;
+            ard_flow_rsp rsp;
+            unsigned command = ard_rand_below(&rand, 3);
+
+            memset(&key, 0, sizeof(key));
+            put32(key.src, client);
+            put32(key.dst, server);
+            key.sport = (uint16_t)(40000 + index);
+            key.dport = (uint16_t)service;
+            key.proto = ARD_PROTO_TCP;
+            if (command == 0)
+                ard_flow_insert_rule(dev, &key,
+                                     ARD_ST_SYN_SENT +
+                                         ard_rand_below(&rand, 5),
+                                     2000 + ard_rand_below(&rand, 2000),
+                                     ard_rand_below(&rand, 6));
+            else if (command == 1)
+                ard_flow_query(dev, &key, &rsp);
+            else
+                ard_flow_delete(dev, &key, &rsp);
+        } else if (pick < 970) {
+            ard_flow_flush(dev, ard_rand_below(&rand, 6));
+        } else if (pick < 975) {
+            CHECK_EQ(ard_load_rules(dev, ARD_SHADOW, rules, 6, &tables), 0,
+                     "reload");
+            ard_commit(dev, ard_rand_below(&rand, 2) ? ARD_REVALIDATE : 0);
+        } else if (pick < 985) {
+            ard_reg_write(dev, ARD_REG_COLLISION_ACTION,
+                          ard_rand_below(&rand, 2));
+            ard_reg_write(dev, ARD_REG_NOPOLICY_ACTION,
+                          ard_rand_below(&rand, 2));
+            ard_reg_write(dev, ARD_REG_TIMEOUT(4),
+                          1000 + ard_rand_below(&rand, 5000));
+        }
+        t += 20 + ard_rand_below(&rand, 60);
+    }
+    ard_model_advance(m, t + 1000);
+
+    /* Both tables and the flow-table statistics agree */
+    for (i = 0; i < ARD_FT_TABLES * ARD_FT_BUCKETS * ARD_FT_WAYS; i++) {
+        uint32_t a[ARD_WORDS(ARD_FE_W)];
+        uint32_t b[ARD_WORDS(ARD_FE_W)];
+        unsigned table = i / (ARD_FT_BUCKETS * ARD_FT_WAYS);
+        unsigned bucket = i / ARD_FT_WAYS % ARD_FT_BUCKETS;
+        unsigned way = i % ARD_FT_WAYS;
+
+        ard_flow_entry_pack(ard_model_flow_slot(m, table, bucket, way), a);
+        ard_flow_entry_pack(ard_model_flow_slot(shadow, table, bucket, way),
+                            b);
+        differ += memcmp(a, b, sizeof(a)) != 0;
+    }
+    CHECK_EQ(differ, 0, "entries that differ after the replay");
+    CHECK_EQ(ctx.differ, 0, "operations that replay differently");
+    for (i = ARD_STAT_EXCEPTION; i <= ARD_STAT_REMOVE; i++) {
+        if (i != ARD_STAT_LOG_DROP)
+            CHECK_EQ(ard_model_stat(shadow, i), ard_model_stat(m, i),
+                     "flow-table statistic after the replay");
+    }
+    printf("    %u operations: %u packets, %u scanner steps (%u removing), "
+           "%u inserts, %u queries, %u deletes, %u flushes\n",
+           ctx.ops, ctx.kinds[ARD_OP_PKT], ctx.kinds[ARD_OP_SCAN],
+           ctx.removes, ctx.kinds[ARD_OP_INSERT], ctx.kinds[ARD_OP_QUERY],
+           ctx.kinds[ARD_OP_DELETE], ctx.kinds[ARD_OP_FLUSH]);
+    printf("    verdict reasons:");
+    for (i = 0; i < 12; i++)
+        printf(" %u", ctx.reasons[i]);
+    printf("\n");
+
+    /* The traffic must reach the rows it is meant to */
+    CHECK(ctx.reasons[ARD_RSN_FWD_FLOW] && ctx.reasons[ARD_RSN_FWD_RULE] &&
+              ctx.reasons[ARD_RSN_FWD_STATELESS] &&
+              ctx.reasons[ARD_RSN_DENY_RULE] &&
+              ctx.reasons[ARD_RSN_EXCEPTION] &&
+              ctx.reasons[ARD_RSN_NO_ENTRY] &&
+              ctx.reasons[ARD_RSN_OUT_OF_STATE],
+          "replay traffic misses a verdict row");
+    CHECK(ctx.removes && ctx.kinds[ARD_OP_FLUSH] && ctx.kinds[ARD_OP_INSERT] &&
+              ctx.kinds[ARD_OP_DELETE],
+          "replay traffic misses an operation kind");
+
+    ard_tables_free(&tables);
+    ard_dev_close(dev);
+    ard_model_free(m);
+    ard_model_free(shadow);
+}
+
 /* Pcap reader in both byte orders */
 
 static void test_pcap(const char *dir)
@@ -1511,6 +2174,20 @@ static void test_backends(void)
         CHECK_EQ(rsp.state, ARD_ST_UDP_REPLIED, "query state");
         CHECK_EQ(rsp.rule, 4097, "query rule");
         CHECK_EQ(rsp.timeout_us, 5000000, "query timeout");
+
+        /* The specification gives an insert completion state 0, age 0,
+         * rule NONE and timeout 0, for EXISTS too */
+        ard_flow_key_words(&key, args);
+        args[10] = ARD_ST_UDP_NEW;
+        args[11] = 6000000;
+        args[12] = 12;
+        CHECK_EQ(ard_command(dev[b], 2, args, completion), ARD_CS_EXISTS,
+                 "raw insert over the entry");
+        CHECK_EQ(completion[1], 0, "insert completion state");
+        CHECK_EQ(completion[2], 0, "insert completion age");
+        CHECK_EQ(completion[3], ARD_RULE_NONE, "insert completion rule");
+        CHECK_EQ(completion[4], 0, "insert completion timeout");
+        memset(args, 0, sizeof(args));
         CHECK_EQ(ard_flow_delete(dev[b], &key, &rsp), ARD_CS_DONE, "delete");
         CHECK_EQ(ard_flow_delete(dev[b], &key, &rsp), ARD_CS_NOT_FOUND,
                  "delete again");
@@ -1518,7 +2195,7 @@ static void test_backends(void)
         CHECK_EQ(ard_cnt_clear(dev[b], 4352), ARD_CS_BAD_CMD, "clear 4352");
         CHECK_EQ(ard_command(dev[b], 9, args, completion), ARD_CS_BAD_CMD,
                  "opcode 9");
-        CHECK_EQ((completion[0] >> 8) & 0xff, 7, "eighth push sequence");
+        CHECK_EQ((completion[0] >> 8) & 0xff, 8, "ninth push sequence");
         CHECK_EQ(ard_reg_write(dev[b], 0x040, 999), ARD_RESP_SLVERR,
                  "timeout 999 refused");
         CHECK_EQ(ard_reg_read(dev[b], 0x000, &value), ARD_RESP_OKAY, "ID");
@@ -1548,6 +2225,8 @@ int main(int argc, char **argv)
     test_compiler();
     test_model();
     test_model_rows();
+    test_flow_ops();
+    test_flow_replay();
     test_pcap(build);
     test_backends();
     printf("%u checks, %u failed\n", checks, failures);
