@@ -10,13 +10,7 @@ the Makefile, and gives the reason.
 Failing tests
 -------------
 
-``ftab-unit``
-   The flow-table unit testbench compares the design with the reference
-   model. The model predates two settled points of the specification: the
-   REMOVE statistic counts operations rather than entries, and an
-   acknowledgment check against an unknown record is taken as met. The
-   sequences that exercise these (``bucket``, ``expiry`` and ``host``)
-   fail until the model follows the specification.
+No test is known to fail.
 
 Flows not yet available
 -----------------------

@@ -205,9 +205,17 @@ static void write_config(const ftab_cfg *cfg)
 {
     unsigned i;
     int status = 0;
+    uint32_t salt0 = 0;
+    uint32_t salt1 = 0;
 
-    status |= ard_model_reg_write(ref.model, ftab_regs.salt0, cfg->salt0);
-    status |= ard_model_reg_write(ref.model, ftab_regs.salt1, cfg->salt1);
+    /* The block refuses salt writes after its first command, so write a
+     * salt only when it changes */
+    status |= ard_model_reg_read(ref.model, ftab_regs.salt0, &salt0);
+    status |= ard_model_reg_read(ref.model, ftab_regs.salt1, &salt1);
+    if (salt0 != cfg->salt0)
+        status |= ard_model_reg_write(ref.model, ftab_regs.salt0, cfg->salt0);
+    if (salt1 != cfg->salt1)
+        status |= ard_model_reg_write(ref.model, ftab_regs.salt1, cfg->salt1);
     status |= ard_model_reg_write(ref.model, ftab_regs.default_action,
                                   cfg->default_action);
     status |= ard_model_reg_write(ref.model, ftab_regs.nopolicy_action,
