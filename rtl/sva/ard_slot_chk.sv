@@ -219,6 +219,8 @@ module ard_slot_chk (
 
   a_scan_fill :
   assert property (@(posedge clk) disable iff (!aresetn) $past(
+      aresetn
+  ) && $past(
       slot
   ) == `ARD_SLOT_MAINT && !$past(
       hcmd_ready
