@@ -558,6 +558,26 @@ int ard_ovl_get(ard_dev *dev, unsigned slot, ard_ovl_rule *rule)
 
 /* Rule set loader */
 
+/* Entries of a cross-product table that packets can read: the product of
+ * the class counts of its inputs, or the whole table when the compiler
+ * gave no counts */
+static unsigned used_depth(const ard_tables *tables, unsigned id)
+{
+    unsigned long product = 0;
+    unsigned depth = tables->table[id].depth;
+
+    if (id == ARD_T_PH1)
+        product = (unsigned long)tables->sport_classes * tables->dport_classes *
+                  tables->proto_classes;
+    else if (id == ARD_T_PH2)
+        product = (unsigned long)tables->src_labels * tables->dst_labels;
+    else if (id == ARD_T_PH3)
+        product = (unsigned long)tables->t1_classes * tables->t2_classes;
+    if (product == 0 || product > depth)
+        return depth;
+    return (unsigned)product;
+}
+
 int ard_load_tables(ard_dev *dev, unsigned bank, const ard_tables *tables)
 {
     unsigned absolute;
@@ -568,14 +588,15 @@ int ard_load_tables(ard_dev *dev, unsigned bank, const ard_tables *tables)
         return status;
     for (id = 0; id < ARD_NUM_TABLES; id++) {
         const ard_table *table = &tables->table[id];
+        unsigned depth = used_depth(tables, id);
         unsigned addr = 0;
 
         /* Write each run of equal entries with one fill */
-        while (addr < table->depth) {
+        while (addr < depth) {
             const uint32_t *entry = table->data + (size_t)addr * table->words;
             unsigned run = 1;
 
-            while (addr + run < table->depth &&
+            while (addr + run < depth &&
                    memcmp(entry, entry + (size_t)run * table->words,
                           4 * table->words) == 0)
                 run++;
