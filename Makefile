@@ -85,6 +85,9 @@ help:
 	@echo "make test-NAME  run one test ($(TESTS))"
 	@echo "make format     format the RTL and checkers in place"
 	@echo "make check-tools"
+	@echo "make mutants    run the mutant rows of the units in MUTANT_UNITS"
+	@echo "make mutants-draw  add rows to the mutant table up to MUTANT_COUNT"
+	@echo "make mutants-prove  run the equivalence proofs of the mutant table"
 	@echo "make coverage | formal | synth | pnr"
 	@echo "make clean"
 
@@ -211,6 +214,9 @@ test-rfc: rfc-test
 test-ftab_smoke_full: ftab-smoke-full
 test-ftab_smoke_small: ftab-smoke-small
 test-ftab_age: ftab-age
+
+# Mutation flow on copies of the RTL
+include dv/mutants/mutants.mk
 
 RESULTS := $(BUILD)/results
 

@@ -13,20 +13,19 @@ import textwrap
 UNITS = ["parse", "slot", "label", "rfc", "ovl", "hash", "ftab", "state",
          "age", "verdict", "ctl"]
 
-# Test expected to catch a fault in each unit. The age unit sits only in
-# the top level, so its faults go to the top-level ageing test.
+# Test expected to catch a fault in each unit
 UNIT_TESTS = {
-    "parse": "parse-test",
+    "parse": "test-parse",
     "slot": "test-slotvd",
     "verdict": "test-slotvd",
-    "label": "label-test",
-    "rfc": "rfc-test",
-    "ovl": "ovlctl-test",
-    "ctl": "ovlctl-test",
+    "label": "test-label",
+    "rfc": "test-rfc",
+    "ovl": "test-ovlctl",
+    "ctl": "test-ovlctl",
     "hash": "test-ftab-unit",
     "ftab": "test-ftab-unit",
     "state": "test-ftab-unit",
-    "age": "tb-ageing",
+    "age": "test-ftab_age",
 }
 
 # Units that must hold at least one row

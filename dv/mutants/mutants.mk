@@ -1,0 +1,68 @@
+# Mutation flow
+
+MUTANT_DIR := dv/mutants
+MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
+MUTANT_WORK := $(BUILD)/mutants
+
+# Units whose share of the table runs in CI
+MUTANT_UNITS ?= parse slot verdict label rfc ovl ctl ftab state
+MUTANT_COUNT ?= 30
+MUTANT_SEED ?= ardabil-mutants-1
+
+# Copies that run at once, and test makefiles that the Makefile does not
+# read yet
+MUTANT_JOBS ?= 4
+MUTANT_MAKEFILES ?=
+MUTANT_MAKE_VARS ?=
+
+MUTANT_RUN = $(PYTHON) $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) \
+  --work $(MUTANT_WORK) --units "$(MUTANT_UNITS)" --seed $(SEED) \
+  --jobs $(MUTANT_JOBS) $(addprefix --makefile ,$(MUTANT_MAKEFILES)) \
+  $(addprefix --var ,$(MUTANT_MAKE_VARS))
+
+.PHONY: mutants mutants-draw mutants-record mutants-prove
+
+# Directed tests written for rows that the unit tests missed
+TESTS += mutants_ctl_cmd
+$(eval $(call verilator_test,mutants_ctl_cmd,tb_ctl_cmd,$(MUTANT_DIR)/tests/ctl_cmd.f))
+
+# Each row runs on its own copy of the sources, after one run of its test
+# on an unchanged copy. The table is read only when a mutant target is
+# asked for.
+ifneq ($(filter mutants mutant-%,$(MAKECMDGOALS)),)
+MUTANT_ROWS := $(shell $(MUTANT_RUN) list)
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
+MUTANT_TESTS := $(sort $(foreach row,$(MUTANT_ROWS),$(word 2,$(subst :, ,$(row)))))
+
+define mutant_base_rule
+.PHONY: mutant-base-$(1)
+mutant-base-$(1):
+	@$$(MUTANT_RUN) baseline $(1) || true
+endef
+
+define mutant_row_rule
+.PHONY: mutant-$(1)
+mutant-$(1): mutant-base-$(2)
+	@$$(MUTANT_RUN) one $(1)
+endef
+
+$(foreach test,$(MUTANT_TESTS),$(eval $(call mutant_base_rule,$(test))))
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_row_rule,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
+endif
+
+# A failed baseline is reported by its rows, so the summary decides
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@$(MUTANT_RUN) summary
+
+mutants-record:
+	@$(MUTANT_RUN) record
+
+mutants-draw:
+	$(PYTHON) $(MUTANT_DIR)/draw.py --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) \
+	  --seed $(MUTANT_SEED) --scratch $(MUTANT_WORK)/draw --verilator $(VERILATOR)
+
+# Rows proved equivalent, each with its configuration in equiv/
+MUTANT_PROOFS = $(basename $(notdir $(wildcard $(MUTANT_DIR)/equiv/*.eqy)))
+
+mutants-prove:
+	@for id in $(MUTANT_PROOFS); do $(MUTANT_RUN) prove $$id || exit 1; done
