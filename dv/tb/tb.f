@@ -1,0 +1,5 @@
+-f rtl/ard_top.f
+dv/tb/tb_axis_if.sv
+dv/tb/tb_axil_if.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv

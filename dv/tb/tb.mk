@@ -1,0 +1,95 @@
+# Top-level testbench
+
+TB_DIR := dv/tb
+TB_TEST_DIR := dv/tests
+TB_CASE_DIR := dv/tests/cases
+TB_BUILD ?= $(BUILD)/tb
+TB_GEN := $(TB_BUILD)/cases
+TB_SEED ?= $(SEED)
+TB_TESTS := smoke flows rules handshake rate commit overlay refuse flood \
+  ageing reset
+
+# Bound checkers of the units, with assertions on
+TB_SVA ?= $(wildcard rtl/sva/*_chk.sv) $(wildcard rtl/sva/*_bind.sv)
+
+TB_LIST := $(TB_DIR)/tb.f
+TB_SIM_DIR := $(TB_BUILD)/sim
+TB_DUT_FLAGS :=
+TB_DUT_SVA := $(TB_SVA)
+
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+
+TB_INCLUDES := -I$(TB_DIR) -I$(MODEL_DIR) -Iinclude
+TB_CC ?= gcc
+TB_CFLAGS := -std=gnu99 -O2 -g -Wall -Wextra $(TB_INCLUDES) \
+  -I$(VERILATOR_ROOT_DIR)/include/vltstd
+
+TB_C_SRC := $(addprefix $(TB_DIR)/,tb_host.c tb_traffic.c tb_ref.c tb_check.c) \
+  $(wildcard $(TB_TEST_DIR)/t_*.c)
+TB_C_HDR := $(wildcard $(TB_DIR)/*.h) $(MODEL_HDR) include/ard_regs.h
+TB_SV := $(wildcard $(TB_DIR)/*.sv)
+TB_RTL := $(wildcard rtl/*.v rtl/*.f rtl/sva/*.sv rtl/*.vh)
+TB_SIM := $(TB_SIM_DIR)/Vtb_top
+
+# The C side (testbench, tests and model) is a shared library that the
+# simulator loads, so a change there relinks the library alone
+TB_SO := $(TB_BUILD)/lib/libtbc.so
+TB_SO_SRC := $(TB_C_SRC) $(MODEL_LIB_SRC)
+TB_SO_OBJ := $(patsubst %.c,$(TB_BUILD)/lib/%.o,$(notdir $(TB_SO_SRC)))
+
+TB_VERILATOR_FLAGS ?= $(VERILATOR_TEST_FLAGS)
+TB_RUN_FLAGS = +seed=$(TB_SEED) +verilator+seed+$(TB_SEED) \
+  +verilator+rand+reset+2 +cases=$(abspath $(TB_GEN)) \
+  +sources=$(abspath $(TB_CASE_DIR))
+
+.PHONY: tb-build tb-cases tb-all $(addprefix tb-,$(TB_TESTS))
+
+vpath %.c $(TB_DIR) $(TB_TEST_DIR) $(MODEL_DIR)
+
+$(TB_BUILD)/lib/%.o: %.c $(TB_C_HDR)
+	@mkdir -p $(@D)
+	$(TB_CC) $(TB_CFLAGS) -fPIC -c -o $@ $<
+
+$(TB_SO): $(TB_SO_OBJ)
+	$(TB_CC) -shared -o $@ $^ -lm
+
+# Traffic captures, written by the generators at build time
+TB_CASE_SCRIPTS := $(addprefix $(TB_CASE_DIR)/,flows.py handshake.py rate.py \
+  random_keys.py flood.py ageing.py)
+TB_CASE_STAMPS := $(patsubst $(TB_CASE_DIR)/%.py,$(TB_GEN)/%.done,$(TB_CASE_SCRIPTS))
+
+$(TB_GEN)/%.done: $(TB_CASE_DIR)/%.py $(TB_CASE_DIR)/tbcase.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< $(TB_GEN)
+	@touch $@
+
+tb-cases: $(TB_CASE_STAMPS)
+
+# Testbench and design in one simulator, whose +test= picks the test
+$(TB_SIM): $(TB_SV) $(TB_RTL) $(TB_LIST) | $(TB_SO)
+	@$(call check_files,$(TB_LIST))
+	@mkdir -p $(TB_SIM_DIR)
+	@echo "tb: building the testbench against $(TB_LIST)"
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(TB_DUT_FLAGS) --top-module tb_top \
+	  $(VERILATOR_WAIVERS) -f $(TB_LIST) $(TB_DUT_SVA) \
+	  $(abspath $(TB_SO)) -LDFLAGS -Wl,-rpath,$(abspath $(dir $(TB_SO))) \
+	  --Mdir $(TB_SIM_DIR) -o Vtb_top > $(TB_SIM_DIR)/build.log 2>&1 \
+	  || { tail -40 $(TB_SIM_DIR)/build.log; exit 1; }
+
+tb-build: $(TB_SIM)
+
+define tb_run_rule
+tb-$(1): $(TB_SIM) $(TB_SO) tb-cases
+	@echo "tb $(1): running with seed $(TB_SEED)"
+	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) 2>&1 | tee $(TB_BUILD)/$(1).log
+endef
+
+$(foreach test,$(TB_TESTS),$(eval $(call tb_run_rule,$(test))))
+
+tb-all: $(addprefix tb-,$(TB_TESTS))
+
+# One test in the four-state simulator as well, from the same sources
+TB_FOUR_STATE_C := $(TB_C_SRC) $(MODEL_LIB_SRC)
+TB_FOUR_STATE_FLAGS := $(TB_INCLUDES) -I$(VERILATOR_ROOT_DIR)/include/vltstd
+$(eval $(call four_state_test,tb-smoke-4state,tb_top,$(TB_LIST),$(TB_FOUR_STATE_C),$(TB_FOUR_STATE_FLAGS),+test=smoke +cases=$(abspath $(TB_GEN)) +sources=$(abspath $(TB_CASE_DIR))))
+test-tb-smoke-4state: tb-cases

@@ -1,0 +1,108 @@
+/* Packet traffic, output checks and log records */
+
+#ifndef TB_TRAFFIC_H
+#define TB_TRAFFIC_H
+
+#include <stdint.h>
+
+#include "ard_model.h"
+#include "tb_env.h"
+
+#define TB_PORTS 2
+#define TB_LATENCY ARD_L
+
+/* Link pacing of 100GbE at 450 MHz. A frame of B bytes holds the link
+ * for B + 20 byte times, and one cycle carries 250/9 byte times */
+#define TB_LINK_UNITS_PER_CYCLE 250u
+#define TB_LINK_UNITS_PER_BYTE 9u
+#define TB_LINK_OVERHEAD 20u
+
+/* Verdict choice for packets whose policy the test cannot pin to a cycle.
+ * The hook gets the packet, its observed forward bit and the model's
+ * result, and may change the verdict fields (fwd, reason, rule, state) of
+ * the result to the outcome it accepts. Where two drops stay possible it
+ * sets the packet's alternative, which the log check accepts as well. */
+typedef struct tb_pkt tb_pkt;
+typedef void (*tb_verdict_hook)(tb_pkt *pkt, int observed_fwd,
+                                ard_pkt_result *result);
+
+struct tb_pkt {
+    int port;
+    unsigned index;
+    unsigned pseq;
+    uint8_t *data;
+    unsigned len;
+    int mac_error;
+    unsigned beats;
+    int64_t *cycle;
+    unsigned *idle;
+    uint32_t tag;
+    uint64_t slot;
+
+    /* Progress */
+    unsigned driven;
+    unsigned checked;
+    int resolved;
+    int observed_fwd;
+    ard_pkt_result result;
+    int has_alternative;
+    ard_pkt_result alternative;
+    int log_expected;
+    int logged;
+
+    tb_pkt *next;
+};
+
+/* A frame read from a generated pcap file */
+typedef struct tb_frame {
+    uint8_t *data;
+    unsigned len;
+} tb_frame;
+
+/* Read every frame of a generated capture and give the count. An error
+ * fails the test. */
+unsigned tb_pcap_load(const char *name, tb_frame **frames);
+void tb_frames_free(tb_frame *frames, unsigned count);
+
+/* Queue a frame on a port at line rate after the port's previous frame.
+ * gaps, if not NULL, holds idle cycles before each beat (gaps[0] delays
+ * the first beat beyond line rate). */
+tb_pkt *tb_send(int port, const uint8_t *data, unsigned len, int mac_error,
+                const unsigned *gaps);
+
+/* Queue a frame whose first beat must be accepted at first_cycle. The test
+ * fails when line rate or the port's previous frame forbids it. */
+tb_pkt *tb_send_at(int port, const uint8_t *data, unsigned len,
+                   int mac_error, int64_t first_cycle);
+
+/* Earliest cycle at which the next frame of a port can start */
+int64_t tb_port_next_start(int port);
+
+/* Wait until every queued packet has left or been dropped, and every
+ * expected log record had time to arrive */
+void tb_drain(void);
+
+/* Packets of a port since reset, oldest first */
+tb_pkt *tb_port_packets(int port);
+
+/* Verdict hook for the packets resolved from now on, NULL for none */
+void tb_set_verdict_hook(tb_verdict_hook hook);
+
+/* Percentage of cycles with m_axis_log_tready low */
+void tb_set_log_backpressure(unsigned percent);
+
+/* Totals since reset */
+typedef struct tb_totals {
+    uint64_t sent[TB_PORTS];
+    uint64_t forwarded[TB_PORTS];
+    uint64_t dropped[TB_PORTS];
+    uint64_t log_records;
+    uint64_t log_missing;
+} tb_totals;
+
+void tb_get_totals(tb_totals *totals);
+
+/* Count the expected log records that never came (after tb_drain) */
+void tb_traffic_settle(void);
+
+#endif
