@@ -1,0 +1,109 @@
+/* Reset in mid-traffic, and a transfer and a beat in the first cycle */
+
+#include "tb_check.h"
+
+#define MAX_RULES 8
+#define RESET_CYCLES 5
+
+static const struct {
+    const char *name;
+    uint32_t addr;
+} reset_values[] = {
+    {"ID", ARD_REG_ID},
+    {"VERSION", ARD_REG_VERSION},
+    {"CTRL", ARD_REG_CTRL},
+    {"IRQ_STATUS", ARD_REG_IRQ_STATUS},
+    {"IRQ_ENABLE", ARD_REG_IRQ_ENABLE},
+    {"SALT0", ARD_REG_SALT0},
+    {"SALT1", ARD_REG_SALT1},
+    {"DEFAULT_ACTION", ARD_REG_DEFAULT_ACTION},
+    {"NOPOLICY_ACTION", ARD_REG_NOPOLICY_ACTION},
+    {"COLLISION_ACTION", ARD_REG_COLLISION_ACTION},
+    {"EXC_ACTION", ARD_REG_EXC_ACTION},
+    {"TIMEOUT[0]", ARD_REG_TIMEOUT(0)},
+    {"TIMEOUT[8]", ARD_REG_TIMEOUT(8)},
+    {"TBL_SEL", ARD_REG_TBL_SEL},
+    {"TBL_ADDR", ARD_REG_TBL_ADDR},
+    {"TBL_COUNT", ARD_REG_TBL_COUNT},
+    {"CPL_COUNT", ARD_REG_CPL_COUNT},
+};
+
+/* Keep both ports at line rate for a while, from a capture */
+static void traffic(const tb_frame *frames, unsigned count, unsigned *next,
+                    int64_t until)
+{
+    while (tb_now() < until) {
+        for (int port = 0; port < TB_PORTS; port++) {
+            while (tb_port_next_start(port) - tb_now() < 200) {
+                const tb_frame *frame = &frames[(*next)++ % count];
+
+                tb_send(port, frame->data, frame->len, 0, NULL);
+            }
+        }
+        tb_wait(50);
+    }
+}
+
+/* Everything the design holds goes back to its reset value */
+static void check_reset_values(void)
+{
+    for (unsigned i = 0; i < sizeof reset_values / sizeof reset_values[0];
+         i++) {
+        tb_check_reg(reset_values[i].name, reset_values[i].addr, ~0u);
+    }
+    tb_check_reg("STATUS", ARD_REG_STATUS, ~ARD_STATUS_INIT_DONE);
+}
+
+TB_TEST(reset)
+{
+    ard_rule rules[MAX_RULES];
+    unsigned count;
+    tb_frame *frames;
+    unsigned frame_count;
+    unsigned next = 0;
+
+    tb_set_budget(200000);
+    count = tb_read_rules("rate.rules", rules, MAX_RULES);
+    frame_count = tb_pcap_load("rate64.pcap", &frames);
+    tb_wait_init_done();
+    tb_load_policy(rules, count, 0);
+
+    /* Change what a reset must restore, with traffic on both ports */
+    tb_write_both(ARD_REG_CTRL, 0);
+    tb_write_both(ARD_REG_IRQ_ENABLE, ARD_IRQ_MASK);
+    tb_write_both(ARD_REG_DEFAULT_ACTION, ARD_ACT_ALLOW);
+    tb_write_both(ARD_REG_TIMEOUT(0), 5000);
+    tb_write_both(ARD_REG_TBL_COUNT, 9);
+    traffic(frames, frame_count, &next, tb_now() + 3000);
+
+    /* Reset while frames are in the delay lines and in flight on the
+     * links; none of them may come out */
+    tb_info("reset in mid-traffic");
+    tb_reset(RESET_CYCLES);
+
+    /* A beat on each port and a read in cycle 1 */
+    tb_send_at(0, frames[0].data, frames[0].len, 0, 1);
+    tb_send_at(1, frames[1].data, frames[1].len, 0, 1);
+    tb_check_reg("ID", ARD_REG_ID, ~0u);
+    tb_expect_u32("first read accepted at cycle", (uint32_t)tb_last_accept(),
+                  1);
+    traffic(frames, frame_count, &next, tb_now() + 2000);
+    tb_drain();
+    check_reset_values();
+    tb_check_stats();
+
+    /* Again, now with a write in cycle 1 that lets packets through */
+    tb_info("reset, then a write in cycle 1");
+    traffic(frames, frame_count, &next, tb_now() + 1000);
+    tb_bus_plain(1);
+    tb_reset(1);
+    tb_send_at(0, frames[2].data, frames[2].len, 0, 1);
+    tb_write_both(ARD_REG_NOPOLICY_ACTION, ARD_NOPOLICY_FWD);
+    tb_expect_u32("first write accepted at cycle",
+                  (uint32_t)tb_last_accept(), 1);
+    tb_bus_plain(0);
+    traffic(frames, frame_count, &next, tb_now() + 2000);
+    tb_drain();
+    tb_check_stats();
+    tb_frames_free(frames, frame_count);
+}
