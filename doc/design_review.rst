@@ -6,7 +6,8 @@ had only the requirements and the plan, and they reported only faults
 they could show with a failing case. Each row below gives that case,
 its severity, the fix now in the design, and the test or run that covers
 it. The rows marked R2 come from a second reading of the plan against
-the requirements, in which nothing was run.
+the requirements, in which nothing was run, and RV-1 from a reading of
+the RTL against the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,7 @@ the requirements, in which nothing was run.
      - high
      - Allow-rule packets look the flow up too. A live hit runs the state
        machine and updates the entry, and the verdict stays forward.
-     - No test yet
+     - ``tb-review-dr1``
    * - DR-2
      - Overlay slot 3 (priority 200) and slot 9 (priority 5) both match.
        Lowest-slot encoding picks slot 3, which loses to RFC rule 100,
@@ -32,14 +33,14 @@ the requirements, in which nothing was run.
      - high
      - The overlay winner is the smallest (priority, slot), and the
        combined rule list has one total order that the model walks.
-     - No test yet
+     - ``tb-review-dr2``; ``test-ovlctl`` (minimum over (priority, slot) against a linear search)
    * - DR-3
      - A host insert in ESTABLISHED carries no sequence data, so the
        first segment fails the window check and every segment is dropped.
      - high
      - Per-side unknown bit, set by host inserts. The first packet from a
        side fills its record.
-     - No test yet
+     - ``tb-review-window``
    * - DR-4
      - A flush of rule 17 removes flows in the buckets the scanner reaches
        first while others keep forwarding, so the outcome depends on the
@@ -48,7 +49,7 @@ the requirements, in which nothing was run.
      - A flush mark per entry, flipped in the request's slot. Every
        operation treats old-mark entries of the rule as not live, and the
        scanner only reclaims them.
-     - No test yet
+     - ``tb-review-flush``; ``test-ftab-unit`` (sequence ``flush``)
    * - DR-5
      - A packet stamped with the old epoch reaches the flow table after a
        commit and meets the new generation and policy-valid bit.
@@ -56,27 +57,27 @@ the requirements, in which nothing was run.
      - Policy-valid bit and generation are per bank and selected by the
        stamped epoch. A commit completes only after every operation of
        the old bank has left the flow-table update stage.
-     - No test yet
+     - ``tb-commit`` (each packet wholly under one policy); ``test-ftab-unit`` (generations of both banks with epoch flips)
    * - DR-6
      - A one-beat ACK with a bit error that reads as RST+ACK, flagged by
        the MAC on its only beat, deletes a live flow.
      - high
      - A frame whose erroneous last beat arrives by cycle n + 15 gets the
        MAC_ERROR class and no flow access.
-     - No test yet
+     - ``tb-review-macerr``; ``test-parse`` (MAC error at and after cycle n + 15)
    * - DR-7
      - After a revalidating commit, every host-inserted session under a
        check rule is removed, because revalidation demands a create rule.
      - high
      - Host-inserted entries revalidate with a create or a check rule.
-     - No test yet
+     - ``tb-review-reval``
    * - DR-8
      - A table write posted after a commit command, while the commit waits
        behind a flush, lands in the bank that the commit then makes live.
      - high
      - Table writes are refused with SLVERR from the commit's push to its
        completion, with a commit-pending status bit.
-     - No test yet
+     - ``tb-review-reval``; ``tb-refuse``
    * - DR-9
      - In a simultaneous close the entry is removed at the first ACK after
        both FINs, so the other side's final ACK and a retransmitted FIN
@@ -84,7 +85,7 @@ the requirements, in which nothing was run.
      - medium
      - Once both FINs are acknowledged the entry enters CLOSED with its
        own timeout and still passes in-window packets.
-     - No test yet
+     - ``tb-review-close``
    * - DR-10
      - The flow-table update loop with a signed three-operand compare, way
        selection and the placement minimum needs 2.25 to 2.95 ns against
@@ -93,20 +94,20 @@ the requirements, in which nothing was run.
      - No arithmetic in the loop. Compares against the stored value and
        the candidate from the operation ahead are made before the loop,
        and live bits and counts are carried.
-     - No run yet
+     - ``make syn-ftab``: +679 ps worst setup slack at the slow corner, update loop 1.39 ns (speed goal; the default goal misses)
    * - DR-11
      - 2,048 disjoint source prefixes without a wildcard need 2,049
        classes with "no prefix", one more than 11 bits hold.
      - medium
      - An 11-bit label plus an uncovered bit that forces no match. The
        wildcard counts as the /0 prefix.
-     - No test yet
+     - ``test-label`` (disjoint prefix sets without a wildcard, 2,048 prefixes)
    * - DR-12
      - One overlay version covering a whole one-cycle overlay pass needs
        about 3.6 ns.
      - low
      - Overlay writes are staggered through the overlay stages.
-     - No test yet
+     - ``test-ovlctl`` (staggered write checked slot by slot); ``tb-overlay``
    * - DR-13
      - Two tables of 4K buckets by 4 ways with emptier-bucket inserts fail
        far more than 1 in 1,000 inserts at 85 % occupancy, because both
@@ -114,7 +115,7 @@ the requirements, in which nothing was run.
      - high
      - Four tables of 1K buckets by 8 ways with the same 32K entries,
        insert into the candidate with the fewest live entries.
-     - No run yet
+     - ``make model-placement``: 1.76 in 10,000 inserts at 85 % occupancy; ``tb-review-placement`` on the RTL at 85 % (800 inserts, too few to test the target)
    * - R2-1
      - Two CRC-32 hashes that differ only in salt differ by a constant XOR,
        so tables 2 and 3 repeat the collisions of tables 0 and 1 and the
@@ -123,7 +124,7 @@ the requirements, in which nothing was run.
      - high
      - The second hash uses CRC-32C, and each salt is added with carries
        rather than XORed.
-     - No run yet
+     - ``make model-placement`` with the CRC-32 and CRC-32C hashes; a crafted all-table collision under a salt change is not tested, and the salts are now locked after the first command
    * - R2-2
      - A host-inserted TCP flow that negotiated window scale 7 has no scale
        in the block, so a window field of 512 is read as 512 bytes and
@@ -131,7 +132,7 @@ the requirements, in which nothing was run.
      - high
      - Host inserts set the scale of both sides to 14, the largest legal
        value.
-     - No test yet
+     - ``tb-review-window``
    * - R2-3
      - After a revalidating commit that denies a client, the deny row says
        "entry untouched", so the entry stays live and every server packet
@@ -140,7 +141,7 @@ the requirements, in which nothing was run.
      - Stale-generation handling comes before the rule rows. An
        originator packet that fails revalidation removes the entry under
        any action, and a responder packet never refreshes a stale entry.
-     - No test yet
+     - ``tb-review-reval``
    * - R2-4
      - A client reconnects from the same port at once after a close. The
        CLOSED entry is a hit, so the lone SYN does not fit the state and
@@ -148,4 +149,13 @@ the requirements, in which nothing was run.
      - medium
      - A lone SYN under a create rule restarts a CLOSED entry in place as
        SYN_SENT, and a dropped packet never refreshes an entry.
-     - No test yet
+     - ``tb-review-close``
+   * - RV-1
+     - A salt register written while the flow table holds entries moves
+       every key to other buckets. A later insert or create of a live key
+       misses and places a second copy, and two operations of one key on
+       either side of the write can do the same with an empty table.
+     - medium
+     - The salts can be written only until the first command push after
+       reset, when the table is still empty. Later writes are refused.
+     - ``test-ovlctl`` (salt write refused after a command)
