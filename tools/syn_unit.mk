@@ -1,7 +1,7 @@
 # Unit synthesis of the flow table with its state function, timed at the slow corner.
 # The bucket RAMs stay black boxes.
 
-ROOT_DIR      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ROOT_DIR      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYN_FTAB_DIR  ?= $(ROOT_DIR)/build/syn-ftab
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_SLOW_LIBS = \
