@@ -186,6 +186,9 @@ $(eval $(call four_state_test,prims_4state,tb_prims,dv/unit/prims/prims.f))
 
 # Reference model, unit and top-level tests
 MODEL_BUILD := $(BUILD)/model
+LABEL_OUT := $(BUILD)/unit/label
+FTAB_ROOT := $(CURDIR)
+FTAB_BUILD := $(abspath $(BUILD))/ftab-smoke
 TEST_MAKEFILES := \
   dv/model/model.mk \
   dv/unit/slotvd/slotvd.mk \
@@ -193,7 +196,9 @@ TEST_MAKEFILES := \
   dv/unit/label/label.mk \
   dv/unit/ftab/ftab.mk \
   dv/unit/ftab/tb/ftab_tb.mk \
-  dv/unit/ovlctl/ovlctl.mk
+  dv/unit/ovlctl/ovlctl.mk \
+  dv/tb/tb.mk \
+  dv/tests/review.mk
 $(foreach file,$(TEST_MAKEFILES),$(if $(wildcard $(file)),,$(error missing test makefile $(file))))
 include $(TEST_MAKEFILES)
 
@@ -208,12 +213,23 @@ LBLGEN := $(MODEL_BUILD)/ard_lblgen
 .PHONY: test-label test-label_model test-rfc
 test-label: label-test
 test-label_model: label-model-test
+
+# The two label runs share one simulator build
+result-label_model: result-label
 test-rfc: rfc-test
 
 .PHONY: test-ftab_smoke_full test-ftab_smoke_small test-ftab_age
 test-ftab_smoke_full: ftab-smoke-full
 test-ftab_smoke_small: ftab-smoke-small
 test-ftab_age: ftab-age
+
+# Top-level tests share one testbench build and one set of captures, made
+# here before the tests start
+TOP_TESTS := $(addprefix tb_,$(TB_TESTS)) $(addprefix review_,$(REVIEW_TESTS))
+TESTS += $(TOP_TESTS) tb-smoke-4state
+$(foreach name,$(TB_TESTS),$(eval test-tb_$(name): tb-$(name)))
+$(foreach name,$(REVIEW_TESTS),$(eval test-review_$(name): tb-review-$(name)))
+$(addprefix result-,$(TOP_TESTS)): tb-build tb-cases tb-review-cases
 
 # Mutation flow on copies of the RTL
 include dv/mutants/mutants.mk
