@@ -234,6 +234,9 @@ $(addprefix result-,$(TOP_TESTS)): tb-build tb-cases tb-review-cases
 # Mutation flow on copies of the RTL
 include dv/mutants/mutants.mk
 
+# Line, branch and cover-point coverage
+include dv/coverage/coverage.mk
+
 RESULTS := $(BUILD)/results
 
 # Run one test into its log and record the outcome, never failing here. The
@@ -276,7 +279,7 @@ test: $(addprefix result-,$(TESTS))
 
 # Later flows
 
-coverage formal synth pnr:
+formal synth pnr:
 	@echo "make $@: not available yet"
 	@exit 1
 

@@ -1,0 +1,435 @@
+Test plan and coverage
+======================
+
+Ardabil-SPC is verified by unit testbenches of the units that are hardest
+to reach from the ports, and by a top-level testbench that drives both
+packet ports and the control port against the C reference model. This plan
+maps every feature of the interface specification and every row of the
+design review to the tests that exercise it and to the cover points that
+show that the case took place. ``make coverage`` measures line and branch
+coverage of the shipped RTL over those tests and checks every cover point
+named here.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it drives
+   * - ``prims``, ``prims_macros``
+     - RAM and FIFO wrappers, with behavioural RAMs and with the macro models
+   * - ``parse``
+     - Parser scenarios ``forms``, ``late``, ``rate``, ``random``, ``fuzz``
+       and a reset in mid-frame, against the model's key decoder
+   * - ``label``, ``label_model``, ``rfc``
+     - Address labels in the modes ``v4``, ``v6``, ``mixed``, ``nested``,
+       ``disjoint`` and ``wild``, node images from the table compiler, and
+       the RFC phases on random rule sets
+   * - ``slotvd``, ``slotvd_macros``
+     - Slot rotation, key queues, delay lines, verdict rings, counters and
+       the log
+   * - ``ovlctl``
+     - Overlay and control port: reset values, refusals, back-to-back
+       accesses, table window, overlay set and read back, overlay writes
+       under traffic, commands, commit, statistics and interrupts, counters,
+       reset in mid-transfer
+   * - ``ftab``
+     - Flow table and state machine, sequences ``basic``, ``random``,
+       ``adjacent``, ``bucket``, ``wrap``, ``host``, ``flush``, ``expiry``,
+       ``scan``, ``reset`` and ``after_reset``
+   * - ``ftab_smoke``, ``ftab_age``
+     - Flow-table smoke test in the full layout and at 2 buckets by 2 ways,
+       and the time base and sweep tracking of ``ard_age``
+   * - ``smoke``, ``reset``, ``flows``, ``rules``, ``handshake``, ``rate``,
+       ``commit``, ``overlay``, ``refuse``, ``flood``, ``ageing``
+     - Top-level tests against the reference model
+   * - ``review_*``
+     - Top-level cases written for the design review rows, from the case
+       scripts of the same name in ``dv/tests/cases``
+
+Running coverage
+----------------
+
+Run the coverage flow with::
+
+    make coverage
+
+It rebuilds every test that has a coverage build with Verilator's line
+and user coverage and with the cover modules of ``dv/coverage`` bound
+into ``ard_top`` and its units, runs each with ``SEED`` (1 by default),
+merges the data of the runs that passed with ``verilator_coverage`` and
+checks the result. The builds go to ``build/coverage/work``, so they never replace the builds of
+``make test``. The unit runs, the testbench build and then the top-level
+runs go ahead in parallel, as far as ``JOBS`` allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Variable
+     - Default
+     - Use
+   * - ``COVERAGE_UNIT_RUNS``
+     - every unit test above
+     - Unit tests that contribute
+   * - ``COVERAGE_TB_TESTS``
+     - ``TB_TESTS`` and the ``review_*`` tests
+     - Top-level tests that contribute
+   * - ``COVERAGE_MIN``
+     - 90
+     - Lowest line and branch figure, in percent, of the whole RTL
+   * - ``COV_TB_TIMEOUT``
+     - 1200
+     - Seconds after which a top-level run is stopped and counts as failed
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Output in ``build/coverage``
+     - Contents
+   * - ``report.txt``
+     - Runs, figures per file and per unit, cover points, exclusions and
+       every point not reached
+   * - ``merged.dat``, ``annotated/``
+     - Merged data, and the sources annotated with their counts
+   * - ``runs/NAME.log``, ``runs/NAME.status``
+     - Log and outcome of each run
+
+The target fails when a run fails, when the line or the branch figure of
+the whole RTL is below 90 %, when a cover point of this plan is not hit,
+when a cover module holds a point that this plan does not name, or when
+a test reaches an excluded point, or when the report cannot be computed
+(an unparsed line of the data, an exclusion that matches nothing, a file
+without any point). A run that fails contributes no data.
+
+What is counted
+---------------
+
+The figures cover the shipped RTL, ``rtl/*.v``. Testbenches, the bound
+checkers in ``rtl/sva`` and the RAM macro models are not counted.
+Verilator 5.052 gives two kinds of points with ``--coverage-line``:
+
+* Line points, one per block of statements, one per case item and one per
+  arm of an if-else-if chain.
+* Branch points, one for each arm of every plain if (an if without an else
+  still has its else point) and of every ``?:``.
+
+It has no separate branch option. Its expression coverage
+(``--coverage-expr``) is not used. Points are merged by source position,
+so a line counts as reached when any instance, parameter set or run
+reached it. Code that the preprocessor leaves out of a build has no
+points there. The RAM wrappers' macro branch is measured through
+``prims_macros`` and ``slotvd_macros``.
+
+The report checks its own reading of ``merged.dat`` against the counts
+that ``verilator_coverage`` prints, and stops on any difference.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists the points that are left out, one
+row each::
+
+    rtl/ard_ctl_cmd.v | /default: state_reg <= ST_IDLE/ | case | <reason>
+
+The columns are the file, the lines (a number, a range, a pattern between
+slashes matched against the text of the line, or ``*``), the point kinds
+(``line``, ``branch``, a point name such as ``case`` or ``else``, or
+``*``) and the reason. An excluded point counts neither as reached nor as
+missed. The report lists every exclusion with the number of points it
+matched. An excluded point that a test reaches fails the check, because
+its reason no longer holds.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Reset, ready from cycle 0, access in cycle 1, init sweeps
+     - ``smoke``, ``reset``, ``parse``, ``ovlctl``, ``ftab``
+     - ``cp_commit_waits_init``
+   * - Fixed latency, unchanged forwarded beats
+     - ``smoke``, ``flows``, ``rate``, ``slotvd``
+     - ``cp_top_both_ports_out``
+   * - Ethernet, VLAN tags, IPv4 options, IPv6 extension headers, TCP
+       options, UDP, ICMP and ICMPv6, fragments
+     - ``parse``, ``flows``, ``rules``
+     - ``cp_key_fragment``, ``cp_key_wscale``
+   * - Exception classes and their actions
+     - ``parse``, ``flows``, ``review_macerr``
+     - ``cp_exc_mac_error``, ``cp_exc_l2_runt``, ``cp_exc_non_ip``,
+       ``cp_exc_ipv4_hdr``, ``cp_exc_ipv6_hdr``, ``cp_exc_ipv6_ext``,
+       ``cp_exc_l3_trunc``, ``cp_exc_l4_trunc``, ``cp_exc_tcp_hdr``,
+       ``cp_exc_late``, ``cp_reason_exception``
+   * - Slot rotation, key queues and overruns
+     - ``slotvd``, ``rate``, ``flood``
+     - ``cp_keyq_depth8``, ``cp_keyq_both_depth8``, ``cp_keyq_park``,
+       ``cp_keyq_overrun``, ``cp_reason_overrun``
+   * - Maintenance slot and host command spacing
+     - ``ftab``, ``flows``, ``ageing``
+     - ``cp_slot_host_cmd``, ``cp_slot_host_held``
+   * - Address labels
+     - ``label``, ``label_model``, ``rules``
+     - Covered by the label checker's own cover statements
+   * - RFC phases, banks and class counts
+     - ``rfc``, ``rules``, ``commit``
+     - ``cp_commit_flip_inflight``, ``cp_commit_old_epoch_ftab``
+   * - Overlay match, merge and staged writes
+     - ``ovlctl``, ``overlay``, ``review_dr2``
+     - ``cp_ovl_write_inflight``, ``cp_ovl_multi_match``, ``cp_ovl_wins``,
+       ``cp_ovl_loses``, ``cp_ovl_default``, ``cp_reason_default``
+   * - Hashes and placement in the emptiest candidate
+     - ``ftab``, ``flood``, ``review_fill``
+     - ``cp_ftab_all_full``, ``cp_ftab_insert_full``,
+       ``cp_reason_collision``
+   * - Read-modify-write with forwarding between operations
+     - ``ftab``, ``handshake``, ``rate``
+     - ``cp_ftab_fwd_bucket``, ``cp_ftab_fwd_flow``,
+       ``cp_ftab_fwd_two_ahead``, ``cp_ftab_syn_synack_adjacent``
+   * - Verdict order
+     - ``flows``, ``rules``, ``handshake``, ``ftab``
+     - ``cp_reason_fwd_rule``, ``cp_reason_fwd_flow``,
+       ``cp_reason_fwd_stateless``, ``cp_reason_deny_rule``,
+       ``cp_reason_no_policy``, ``cp_reason_no_entry``,
+       ``cp_reason_out_of_state``
+   * - TCP states and window tracking, sequence wraparound
+     - ``handshake``, ``ftab``, ``review_close``, ``review_window``
+     - ``cp_tcp_new``, ``cp_tcp_syn_sent_retransmit``,
+       ``cp_tcp_syn_sent_to_syn_recv``, ``cp_tcp_syn_sent_reset``,
+       ``cp_tcp_syn_recv_to_established``, ``cp_tcp_syn_recv_to_closing``,
+       ``cp_tcp_syn_recv_reset``, ``cp_tcp_established_to_closing``,
+       ``cp_tcp_established_reset``, ``cp_tcp_closing_to_closed``,
+       ``cp_tcp_closing_reset``, ``cp_tcp_closed_final_ack``,
+       ``cp_tcp_closed_restart``, ``cp_tcp_closed_reset``,
+       ``cp_tcp_out_of_state``, ``cp_tcp_seq_wrap``
+   * - UDP and ICMP pseudo-states
+     - ``flows``, ``ftab``, ``review_pseudo``
+     - ``cp_udp_new``, ``cp_udp_replied``, ``cp_icmp_new``,
+       ``cp_icmp_replied``
+   * - Revalidation after a commit
+     - ``commit``, ``review_reval``
+     - ``cp_flow_revalidated``, ``cp_flow_revalidate_removed``,
+       ``cp_reason_revalidate``, ``cp_commit_waits_reval``
+   * - Scanner and expiry
+     - ``ageing``, ``ftab``, ``ftab_age``, ``review_idle``
+     - ``cp_ftab_expired_match``, ``cp_ftab_expire_between``,
+       ``cp_ftab_scan_before_hit``
+   * - Flush
+     - ``ftab``, ``ftab_age``, ``review_flush``
+     - ``cp_slot_behind_flush``, ``cp_commit_behind_flush``
+   * - Host flow commands
+     - ``ftab``, ``ovlctl``, ``flows``
+     - ``cp_host_insert_done``, ``cp_host_insert_exists``,
+       ``cp_host_query_hit``, ``cp_host_query_miss``,
+       ``cp_host_delete_hit``
+   * - Registers and refused accesses
+     - ``smoke``, ``ovlctl``, ``refuse``
+     - ``cp_axil_write_slverr``, ``cp_axil_read_slverr``
+   * - Table window
+     - ``ovlctl``, ``refuse``, ``rules``
+     - ``cp_tbl_refused_commit``, ``cp_tbl_refused_active``,
+       ``cp_tbl_stall``
+   * - Commands and completions
+     - ``ovlctl``, ``refuse``
+     - ``cp_cmd_push_refused``, ``cp_cpl_full``, ``cp_cmd_held_cpl_full``,
+       ``cp_cmd_error``
+   * - Commit sequencing
+     - ``commit``, ``ovlctl``, ``refuse``
+     - ``cp_commit_flip_inflight``, ``cp_commit_behind_flush``,
+       ``cp_commit_waits_reval``, ``cp_commit_waits_init``
+   * - Per-rule counters
+     - ``slotvd``, ``ovlctl``, ``flows``
+     - ``cp_cnt_read_update_pending``, ``cp_cnt_read_forwarded``,
+       ``cp_cnt_update_forwarded``, ``cp_cnt_sweep_with_update``
+   * - Drop log
+     - ``slotvd``, ``flood``, ``flows``
+     - ``cp_log_overflow``, ``cp_log_backpressure``,
+       ``cp_top_log_with_traffic``
+   * - Interrupts
+     - ``ovlctl``, ``refuse``
+     - ``cp_irq_raised``
+
+The corner cases that the requirements name are covered as follows: a SYN
+on port 0 and its SYN+ACK on port 1 in adjacent slots by
+``cp_ftab_syn_synack_adjacent``, expiry in the slot of a hit by
+``cp_ftab_expire_between`` and ``cp_ftab_scan_before_hit``, a commit with
+packets between phases by ``cp_commit_flip_inflight``, all candidate
+buckets full under a SYN flood by ``cp_ftab_all_full``, and sequence
+wraparound inside the window check by ``cp_tcp_seq_wrap``.
+
+Design review rows
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 44 46
+
+   * - Row
+     - Tests
+     - Cover points
+   * - DR-1
+     - ``review_dr1``, ``handshake``
+     - ``cp_tcp_syn_sent_to_syn_recv``, ``cp_reason_fwd_rule``
+   * - DR-2
+     - ``review_dr2``, ``overlay``, ``ovlctl``
+     - ``cp_ovl_multi_match``, ``cp_ovl_wins``, ``cp_ovl_loses``
+   * - DR-3
+     - ``review_window``, ``ftab`` (``host``)
+     - ``cp_host_insert_done``
+   * - DR-4
+     - ``review_flush``, ``ftab`` (``flush``)
+     - ``cp_slot_behind_flush``
+   * - DR-5
+     - ``commit``
+     - ``cp_commit_flip_inflight``, ``cp_commit_old_epoch_ftab``
+   * - DR-6
+     - ``review_macerr``, ``parse`` (``late``)
+     - ``cp_exc_mac_error``
+   * - DR-7
+     - ``review_reval``
+     - ``cp_flow_revalidated``
+   * - DR-8
+     - ``refuse``, ``ovlctl``
+     - ``cp_tbl_refused_commit``, ``cp_commit_behind_flush``
+   * - DR-9
+     - ``review_close``, ``handshake``
+     - ``cp_tcp_closing_to_closed``, ``cp_tcp_closed_final_ack``
+   * - DR-10
+     - ``ftab`` (``adjacent``, ``bucket``), and synthesis of the flow
+       table alone
+     - ``cp_ftab_fwd_flow``, ``cp_ftab_fwd_bucket``,
+       ``cp_ftab_fwd_two_ahead``
+   * - DR-11
+     - ``label`` (``disjoint``, ``wild``), ``label_model``
+     - Covered by the label checker's own cover statements
+   * - DR-12
+     - ``ovlctl``, ``overlay``
+     - ``cp_ovl_write_inflight``
+   * - DR-13
+     - ``model_placement``, ``review_fill``, ``flood``
+     - ``cp_ftab_all_full``
+   * - R2-1
+     - ``model_placement``, ``ftab`` (``random``)
+     - None, the hashes are checked against the model on every operation
+   * - R2-2
+     - ``review_window``
+     - ``cp_host_insert_done``
+   * - R2-3
+     - ``review_reval``
+     - ``cp_flow_revalidate_removed``, ``cp_reason_revalidate``
+   * - R2-4
+     - ``review_close``
+     - ``cp_tcp_closed_restart``
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in
+``dv/coverage/ard_cover*.sv``, bound by ``dv/coverage/ard_cover_bind.sv``
+into the unit that holds their signals. A point bound into a unit counts
+in the unit test of that unit as well as at the top level. Each is
+sampled on ``aclk`` and disabled in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Condition
+   * - ``cp_exc_*`` (ten points)
+     - A parser key of that exception class, from ``MAC_ERROR`` to ``LATE``
+   * - ``cp_key_fragment``, ``cp_key_wscale``
+     - A parsed key of a non-first fragment, and one with a valid
+       window-scale option
+   * - ``cp_keyq_depth8``, ``cp_keyq_both_depth8``
+     - One key queue, and both at once, holding eight keys
+   * - ``cp_keyq_park``, ``cp_keyq_overrun``
+     - A key parked for a cycle at a full queue, and a key that found no room
+   * - ``cp_slot_host_cmd``, ``cp_slot_host_held``
+     - A host command taking a maintenance slot, and one held back by the
+       one-in-sixteen limit
+   * - ``cp_slot_behind_flush``
+     - An operation taking its slot right behind a flush, with the new mark
+   * - ``cp_commit_flip_inflight``
+     - The epoch flips while packets are in the classification stages
+   * - ``cp_commit_old_epoch_ftab``
+     - A packet of the old epoch reaches the flow table after the flip
+   * - ``cp_top_both_ports_out``, ``cp_top_log_with_traffic``
+     - Both ports forwarding in one cycle, and a log beat beside traffic
+   * - ``cp_ovl_write_inflight``
+     - An overlay write applied while packets are in the overlay stages
+   * - ``cp_ovl_multi_match``
+     - A packet that matches more than one overlay rule
+   * - ``cp_ovl_wins``, ``cp_ovl_loses``, ``cp_ovl_default``
+     - Overlay and RFC both match and the overlay wins or loses, and a
+       packet that matches neither
+   * - ``cp_ftab_fwd_bucket``
+     - The update stage takes a bucket written by the operation just ahead
+   * - ``cp_ftab_fwd_flow``
+     - The operation just ahead updated the same flow
+   * - ``cp_ftab_fwd_two_ahead``
+     - The entry comes from the write of the operation two ahead
+   * - ``cp_ftab_syn_synack_adjacent``
+     - A SYN+ACK on port 1 moves to SYN_RECV the entry that the SYN on
+       port 0 created one slot earlier
+   * - ``cp_ftab_all_full``, ``cp_ftab_insert_full``
+     - A packet create, and a host insert, finding all four candidate
+       buckets full
+   * - ``cp_ftab_expired_match``
+     - A packet whose key matches an entry that has outlived its timeout
+       but is still stored
+   * - ``cp_ftab_expire_between``
+     - An entry live for the operation just ahead and expired for this one
+   * - ``cp_ftab_scan_before_hit``
+     - A packet hit in a bucket that a scanner step wrote one cycle earlier
+   * - ``cp_tcp_*``
+     - Each TCP transition of the state table, named from-state to
+       to-state, a reset (``_reset``) removing the entry, a lone SYN
+       restarting a CLOSED entry, a rejected packet, and an accepted
+       segment whose sequence end wraps past zero
+   * - ``cp_udp_new``, ``cp_udp_replied``, ``cp_icmp_new``,
+       ``cp_icmp_replied``
+     - Pseudo-state entries created, and moved to replied by the other side
+   * - ``cp_flow_revalidated``, ``cp_flow_revalidate_removed``
+     - A stale-generation entry revalidated, and one removed
+   * - ``cp_host_insert_done``, ``cp_host_insert_exists``,
+       ``cp_host_query_hit``, ``cp_host_query_miss``,
+       ``cp_host_delete_hit``
+     - Host flow commands and their status
+   * - ``cp_reason_*`` (twelve points)
+     - A packet leaving a delay line with that verdict reason, from
+       ``FWD_RULE`` to ``DEFAULT``
+   * - ``cp_log_overflow``, ``cp_log_backpressure``
+     - A log record discarded, and the log stream held by its receiver
+   * - ``cp_cnt_read_update_pending``
+     - A counter read waiting for the updates queued before it
+   * - ``cp_cnt_read_forwarded``, ``cp_cnt_update_forwarded``
+     - A counter read, and an update, taking the count from an update
+       still in the pipeline
+   * - ``cp_cnt_sweep_with_update``
+     - A packet counted while a counter sweep runs
+   * - ``cp_tbl_refused_commit``, ``cp_tbl_refused_active``
+     - A table write command refused only because a commit is pending, and
+       one to the active bank
+   * - ``cp_tbl_stall``
+     - A table window write stalled by a running command
+   * - ``cp_cmd_push_refused``, ``cp_cpl_full``, ``cp_cmd_held_cpl_full``
+     - A push to a full command FIFO, a full completion FIFO, and a command
+       waiting for room in it
+   * - ``cp_cmd_error``
+     - A completion with an error status
+   * - ``cp_commit_behind_flush``, ``cp_commit_waits_reval``,
+       ``cp_commit_waits_init``
+     - A commit pending behind a flush, waiting for the previous
+       revalidation sweep, and waiting for the init sweeps
+   * - ``cp_axil_write_slverr``, ``cp_axil_read_slverr``, ``cp_irq_raised``
+     - SLVERR on a write and on a read, and the interrupt output raised
