@@ -39,7 +39,7 @@ of each run stays in ``build/mutants/ID/tree/run.log``.
      - ``parse slot verdict label rfc ovl ctl``
      - Units whose rows run, or ``all``
    * - ``MUTANT_JOBS``
-     - 2
+     - 4
      - Copies that are built and run at once
    * - ``MUTANT_MAKEFILES``
      - empty
@@ -343,11 +343,12 @@ compares the flattened lane with its RAMs as black boxes and the bank
 nets unmatched, and proves every partition equivalent.
 
 The rows of ``ard_ftab`` and ``ard_state`` (m01, m07, m09, m10, m12,
-m15, m16, m18, m27, m30, m31) were all killed by ``test-ftab-unit``.
-That test is a known failure (see ``known_issues.rst``), so these rows
-were run with ``MUTANT_MAKE_VARS=FTAB_SEQUENCE=basic,random,adjacent,wrap,flush,scan,reset,after_reset``,
-the sequences that pass on the unchanged RTL, and the two units stay out
-of ``MUTANT_UNITS`` until the whole test passes.
+m15, m16, m18, m27, m30, m31) were all killed by ``test-ftab-unit`` with
+every sequence, in a run of ``make mutants MUTANT_UNITS="parse slot
+verdict label rfc ovl ctl ftab state"`` over all 30 rows, which took
+about 24 minutes on 8 cores. Each of these rows takes about five minutes,
+so the two units are left out of the default ``MUTANT_UNITS`` and of the
+CI command for now.
 
 Row m25 (``ard_ftab_look``, ``age = now - ...``) left the table because
 its line is gone from the RTL, and m31 was drawn in its place. No row is

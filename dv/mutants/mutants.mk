@@ -4,8 +4,10 @@ MUTANT_DIR := dv/mutants
 MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
 MUTANT_WORK := $(BUILD)/mutants
 
-# Units whose share of the table runs in CI
-MUTANT_UNITS ?= parse slot verdict label rfc ovl ctl ftab state
+# Units whose share of the table runs in CI. The flow-table and state rows
+# take about five minutes each, so they run by hand for now with
+# make mutants MUTANT_UNITS="ftab state".
+MUTANT_UNITS ?= parse slot verdict label rfc ovl ctl
 MUTANT_COUNT ?= 30
 MUTANT_SEED ?= ardabil-mutants-1
 
