@@ -1,13 +1,14 @@
 # Ardabil-SPC
 
 Ardabil-SPC is a stateful packet classifier for a pair of 100GbE
-directions. It is designed to classify every packet against 4,096
-prioritized five-tuple rules for IPv4 and IPv6 and a 256-rule overlay,
-to track up to 32K connections, and to forward or drop each packet after
-one constant latency. It is written in Verilog-2005 with bound
-SystemVerilog checkers for one 450 MHz clock (`aclk`) with a synchronous
-active-low reset (`aresetn`). The units are still being written, and
-`doc/known_issues.rst` lists what is not built yet.
+directions. It classifies every packet against 4,096 prioritized
+five-tuple rules for IPv4 and IPv6 and a 256-rule overlay, tracks up to
+32K TCP, UDP and ICMP connections, and forwards or drops each packet
+exactly L = 96 cycles after it entered. It is written in Verilog-2005
+with bound SystemVerilog checkers for one 450 MHz clock (`aclk`) with a
+synchronous active-low reset (`aresetn`). The behaviour at the ports and
+registers is specified in [doc/interface.rst](doc/interface.rst), and
+software uses the register header [include/ard_regs.h](include/ard_regs.h).
 
 ## Block diagram
 
@@ -33,6 +34,62 @@ flow table (`ard_ftab`), where `ard_state` updates the connection and
 packet as it leaves its delay line. `ard_ctl` serves the AXI4-Lite
 control port.
 
+## Features
+
+Each item below is built and exercised by the unit and top-level tests
+that `make test` runs. [doc/known_issues.rst](doc/known_issues.rst) lists
+what is missing or known to fail.
+
+- Two 512-bit AXI4-Stream ports with one constant latency of L = 96
+  cycles for every forwarded beat, whole-packet drops, and outputs
+  gated until L cycles after reset.
+- Parser per port: Ethernet with up to two VLAN tags, IPv4 with options
+  and fragments, IPv6 with up to four extension headers in the first 192
+  bytes, TCP with the window-scale option anywhere among the options,
+  UDP, ICMP and ICMPv6, and an exception class for every malformed,
+  truncated or late header and for a MAC error known by cycle 15.
+- Slot rotation (port 0, port 1, maintenance) with an 8-deep key FIFO
+  per port, overrun drops, and per-operation stamps of bank epoch,
+  microsecond time and flush mark.
+- Recursive Flow Classification over 4,096 rules: a four-level 9-way
+  label search per address field for 2,048 IPv4 and IPv6 prefixes, the
+  direct phase-0 tables, cross-product phases 1 to 3, all double-banked
+  and switched by epoch.
+- A 256-rule overlay with per-field prefix and range compares, a
+  pipelined (priority, slot) minimum and writes staggered so that each
+  packet sees the overlay of its own slot.
+- A 32K-entry flow table of four 1K-bucket by 8-way tables with CRC-32
+  and CRC-32C bucket hashes, pending-write forwarding, placement into the
+  emptiest candidate, TCP tracking with window checks, UDP and ICMP
+  pseudo-states, per-state timeouts, a scanner, flush marks and policy
+  generations.
+- Per-rule 64-bit packet and byte counters, a log stream of dropped
+  packets' headers, statistics and interrupts.
+- AXI4-Lite control with table windows and fills, overlay staging, an
+  ordered command queue with completions, and commits that refuse table
+  writes while pending.
+
+## Measured results
+
+The figures below are from the make targets named in the first column,
+run at seed 1. Nothing has been placed or routed, and the whole design
+has not been synthesized; see the known issues.
+
+| Target (make) | Requirement | Result |
+|---|---|---|
+| `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes | met: 8,500 frames at line rate on both ports (64-byte, IMIX and random sizes), every output beat checked against the model at entry + 96, no overrun |
+| `test-tb_commit`, `test-tb_overlay` | every packet classified under one epoch, overlay live from the next slot | met on 3 commits and 24 overlay writes under line-rate traffic |
+| `test-review_idle` | idle entry removed no earlier than its timeout, no later than 60 us after | met: found at age 1,000 us, gone at 1,001 us (timeout 1,000 us) |
+| `test-tb_ageing` | same, packet and host entries | met: removed 995 to 1,605 cycles (2.2 to 3.6 us) after expiry |
+| `model-placement` | fewer than 1 in 1,000 inserts fall back at 85 % occupancy, random keys | met in the model at full scale: 1.76 in 10,000 over 1,000,000 churn inserts |
+| `test-review_placement` | same, on the RTL | 27,852 packet inserts to 85.0 % with no collision, then 800 host inserts at 85 % with no TABLE_FULL; too few inserts to test the target itself |
+| `syn-ftab` | flow-table update loop closes at 450 MHz (ASAP7 slow corner) | met with the synthesis tool's speed goal: worst setup slack +679 ps, loop path 1.39 ns; the default goal misses |
+| `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit and on `ard_top` |
+| `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
+| `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
+| `coverage` | 90 % of lines and branches, every cover point of the test plan | 99.0 % of line points and 99.7 % of branch points; 93 of 95 cover points hit, so the target fails |
+| `mutants` | every row killed, at most two waived | 29 of 30 rows killed, one proved equivalent, none waived (see the mutation document) |
+
 ## Build and test
 
 You need Verilator 5.052, slang, Verible, GNU make and Python 3 with
@@ -41,13 +98,17 @@ scapy, and the synthesis and simulation tools listed in
 Run the checks of every landing with:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `make lint` lints every shipped build, `make elab` reads it as synthesis
 does and refuses latches, combinational loops and undriven or multiply
-driven nets, and `make test` runs every self-checking test and prints a
-summary. `make help` lists the other targets. Outputs go to `build/`,
+driven nets, `make test` runs every self-checking test and prints a
+summary, and `make mutants` plants the one-line faults of the mutation
+table in copies of the RTL and checks that the tests catch them. On 8
+cores the command takes about 20 minutes. `make coverage` measures line,
+branch and cover-point coverage over the same tests, and is not part of
+the command yet (see the known issues). `make help` lists the other targets. Outputs go to `build/`,
 and `SEED=N` selects the random seed of the tests (1 by default).
 
 `.ci/run` installs what the checks need and runs the same command.
@@ -75,6 +136,8 @@ File lists give paths from the top of the repository. Lint waivers go in
 | `doc/architecture.rst` | Units, pipeline and budgets |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
 | `doc/ram_mapping.rst` | RAM wrappers, FIFO and macro mapping |
+| `doc/mutants.rst` | Mutation flow and its table of deliberate test bugs |
+| `doc/test_plan.rst` | Features and review rows, their tests and cover points |
 | `doc/known_issues.rst` | Known failures and missing features |
 
 ## Tools
