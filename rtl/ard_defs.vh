@@ -336,8 +336,9 @@
 `define ARD_CMD_FLOW_FLUSH    4'd5
 `define ARD_CMD_CNT_CLEAR     4'd6
 
-// Statistics pulses from the units (index into the statistics block)
+// Statistics increments from the units (index into the statistics block)
 `define ARD_STAT_N            16
+`define ARD_STAT_INC_W        6
 `define ARD_STAT_RX0          0
 `define ARD_STAT_RX1          1
 `define ARD_STAT_FWD0         2
