@@ -88,7 +88,8 @@ help:
 	@echo "make mutants    run the mutant rows of the units in MUTANT_UNITS"
 	@echo "make mutants-draw  add rows to the mutant table up to MUTANT_COUNT"
 	@echo "make mutants-prove  run the equivalence proofs of the mutant table"
-	@echo "make coverage | formal | synth | pnr"
+	@echo "make formal     run every proof; make formal-NAME runs one"
+	@echo "make coverage | synth | pnr"
 	@echo "make clean"
 
 all: lint elab test
@@ -237,6 +238,9 @@ include dv/mutants/mutants.mk
 # Line, branch and cover-point coverage
 include dv/coverage/coverage.mk
 
+# Formal proofs
+include formal/formal.mk
+
 RESULTS := $(BUILD)/results
 
 # Run one test into its log and record the outcome, never failing here. The
@@ -279,7 +283,7 @@ test: $(addprefix result-,$(TESTS))
 
 # Later flows
 
-formal synth pnr:
+synth pnr:
 	@echo "make $@: not available yet"
 	@exit 1
 

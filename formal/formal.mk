@@ -1,0 +1,89 @@
+# Formal proofs
+
+SBY ?= sby
+FORMAL_BUILD := $(abspath $(BUILD))/formal
+
+# Proofs as name:configuration:task
+FORMAL_PROOFS := \
+  fifo_flops:fifo.sby:flops \
+  fifo_ram:fifo.sby:ram
+
+proof_name = $(word 1,$(subst :, ,$(1)))
+proof_file = $(word 2,$(subst :, ,$(1)))
+proof_task = $(word 3,$(subst :, ,$(1)))
+
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(call proof_name,$(proof)))
+
+# Read the kind of proof and the engine back from the configuration that ran
+define formal_describe
+config=$(FORMAL_BUILD)/$(1)/config.sby; \
+mode=; depth=; engine=; \
+if [ -f $$$$config ]; then \
+  mode=$$$$(sed -n 's/^mode  *//p' $$$$config | head -1); \
+  depth=$$$$(sed -n 's/^depth  *//p' $$$$config | head -1); \
+  engine=$$$$(sed -n '/^\[engines\]/,/^\[/{/^[a-z]/p}' $$$$config | head -1); \
+fi; \
+case "$$$$mode:$$$$engine" in \
+  prove:abc*) kind="unbounded (PDR)" ;; \
+  prove:*) kind="unbounded (k-induction, k = $$$$depth)" ;; \
+  bmc:*) kind="bounded, depth $$$$depth" ;; \
+  *) kind="no configuration" ;; \
+esac
+endef
+
+# $(call formal_rule,NAME,CONFIGURATION,TASK) runs one proof and writes its
+# line to NAME.result. Only a PASS from the tool passes, so an undecided,
+# timed-out or broken run fails.
+define formal_rule
+.PHONY: formal-run-$(1) formal-$(1)
+formal-run-$(1):
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_BUILD)/$(1) $(FORMAL_BUILD)/$(1).result
+	@echo "formal $(1): running $(2) task $(3)"
+	@status=0; \
+	if ! command -v $(SBY) > /dev/null; then \
+	  echo "missing tool $(SBY)" > $(FORMAL_BUILD)/$(1).log; status=127; \
+	else \
+	  (cd formal && TMPDIR=/tmp $(SBY) -f $(2) -d $(FORMAL_BUILD)/$(1) $(3)) \
+	    > $(FORMAL_BUILD)/$(1).log 2>&1 || status=$$$$?; \
+	fi; \
+	$(call formal_describe,$(1)); \
+	result=$$$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$(1).log | tail -1); \
+	elapsed=$$$$(sed -n 's/.*summary: Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* (\([0-9]*\)).*/\1/p' \
+	  $(FORMAL_BUILD)/$(1).log | tail -1); \
+	if [ $$$$status -eq 0 ] && [ "$$$$result" = PASS ]; then verdict=pass; \
+	else verdict="FAIL ($$$${result:-no result})"; fi; \
+	line="$$$$verdict, $$$$kind, engine $$$${engine:-none}, $$$${elapsed:-?} s"; \
+	echo "$$$$line" > $(FORMAL_BUILD)/$(1).result; \
+	echo "formal $(1): $$$$line"; \
+	if [ "$$$$verdict" != pass ]; then \
+	  grep -E 'Assert failed|failed assertion|ERROR|summary' $(FORMAL_BUILD)/$(1).log | tail -20 | sed 's/^/    /' \
+	    || tail -20 $(FORMAL_BUILD)/$(1).log | sed 's/^/    /'; \
+	fi
+
+formal-$(1): formal-run-$(1)
+	@grep -q '^pass,' $(FORMAL_BUILD)/$(1).result
+endef
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(call proof_name,$(proof)),$(call proof_file,$(proof)),$(call proof_task,$(proof)))))
+
+# Run every proof, as many at once as make runs jobs, and fail unless all passed
+formal: $(addprefix formal-run-,$(FORMAL_NAMES))
+	@echo; echo "Formal summary"; \
+	failed=0; \
+	for name in $(FORMAL_NAMES); do \
+	  line=$$(cat $(FORMAL_BUILD)/$$name.result 2> /dev/null || echo "FAIL, no result line"); \
+	  printf '  %-12s %s\n' "$$name" "$$line"; \
+	  case "$$line" in pass,*) ;; *) failed=1 ;; esac; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "formal: some proofs failed"; exit 1; fi; \
+	echo "formal: all $(words $(FORMAL_NAMES)) proofs passed"
+
+# The proved properties as bound assertions, each set run in one
+# four-state test
+FORMAL_SVA := formal/sva
+FORMAL_FIFO_SVA := $(addprefix $(FORMAL_SVA)/,ard_fifo_track_chk.sv ard_fifo_track_bind.sv)
+
+$(eval $(call four_state_test,formal_fifo_4state,tb_prims,dv/unit/prims/prims.f,$(FORMAL_FIFO_SVA)))
+
+TESTS += formal_fifo_4state
