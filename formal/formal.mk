@@ -5,6 +5,8 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 
 # Proofs as name:configuration:task
 FORMAL_PROOFS := \
+  vline:vline.sby:prove \
+  vring:vring.sby:prove \
   fifo_flops:fifo.sby:flops \
   fifo_ram:fifo.sby:ram
 
@@ -83,7 +85,10 @@ formal: $(addprefix formal-run-,$(FORMAL_NAMES))
 # four-state test
 FORMAL_SVA := formal/sva
 FORMAL_FIFO_SVA := $(addprefix $(FORMAL_SVA)/,ard_fifo_track_chk.sv ard_fifo_track_bind.sv)
+FORMAL_VERDICT_SVA := $(addprefix $(FORMAL_SVA)/,ard_verdict_line_chk.sv ard_verdict_line_bind.sv \
+  ard_verdict_ring_chk.sv ard_verdict_ring_bind.sv)
 
 $(eval $(call four_state_test,formal_fifo_4state,tb_prims,dv/unit/prims/prims.f,$(FORMAL_FIFO_SVA)))
+$(eval $(call four_state_test,formal_verdict_4state,tb_slotvd,dv/unit/slotvd/slotvd.f,$(FORMAL_VERDICT_SVA)))
 
-TESTS += formal_fifo_4state
+TESTS += formal_fifo_4state formal_verdict_4state
