@@ -26,19 +26,19 @@ module epoch_formal (
   assign aresetn = started && !reset_request;
 
   // Label and RFC units as they are joined in the top level
-  logic                    lbl_tbl_ack;
+  logic                       lbl_tbl_ack;
   logic [`ARD_TBL_DATA_W-1:0] lbl_tbl_rdata;
-  logic                    rfc_tbl_ack;
+  logic                       rfc_tbl_ack;
   logic [`ARD_TBL_DATA_W-1:0] rfc_tbl_rdata;
-  logic                    lbl_valid;
-  logic [`ARD_LABEL_W-1:0] src_label;
-  logic                    src_uncovered;
-  logic [`ARD_LABEL_W-1:0] dst_label;
-  logic                    dst_uncovered;
-  logic                    rfc_valid;
-  logic                    rfc_match;
-  logic [  `ARD_ACT_W-1:0] rfc_action;
-  logic [            11:0] rfc_rule;
+  logic                       lbl_valid;
+  logic [   `ARD_LABEL_W-1:0] src_label;
+  logic                       src_uncovered;
+  logic [   `ARD_LABEL_W-1:0] dst_label;
+  logic                       dst_uncovered;
+  logic                       rfc_valid;
+  logic                       rfc_match;
+  logic [     `ARD_ACT_W-1:0] rfc_action;
+  logic [               11:0] rfc_rule;
 
   ard_label u_label (
       .aclk         (clk),

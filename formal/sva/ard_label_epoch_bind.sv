@@ -1,11 +1,11 @@
 // Label bank checker binding
 
 bind ard_label ard_label_epoch_chk u_ard_label_epoch_chk (
-    .clk        (aclk),
-    .aresetn    (aresetn),
-    .op_valid   (op_valid),
-    .op_data    (op_data),
-    .level_busy ({
+    .clk(aclk),
+    .aresetn(aresetn),
+    .op_valid(op_valid),
+    .op_data(op_data),
+    .level_busy({
       g_lane[1].u_lane.u_level4.busy,
       g_lane[1].u_lane.u_level3.busy,
       g_lane[1].u_lane.u_level2.busy,

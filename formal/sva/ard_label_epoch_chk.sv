@@ -41,8 +41,13 @@ module ard_label_epoch_chk (
 
       a_label_bank_read :
       assert property (@(posedge clk) !aresetn || level_busy[(lane*4+level)*2+:2] == expected_busy)
-      else $error("ard_label: lane %0d level %0d read banks %b", lane, level + 1,
-                  level_busy[(lane*4+level)*2+:2]);
+      else
+        $error(
+            "ard_label: lane %0d level %0d read banks %b",
+            lane,
+            level + 1,
+            level_busy[(lane*4+level)*2+:2]
+        );
 
       a_label_bank_data :
       assert property (@(posedge clk)

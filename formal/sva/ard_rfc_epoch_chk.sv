@@ -37,9 +37,7 @@ module ard_rfc_epoch_chk (
 
     logic [1:0] expected_busy;
 
-    assign expected_busy = {
-      packet_reg[AGE] && epoch_reg[AGE], packet_reg[AGE] && !epoch_reg[AGE]
-    };
+    assign expected_busy = {packet_reg[AGE] && epoch_reg[AGE], packet_reg[AGE] && !epoch_reg[AGE]};
 
     a_rfc_bank_read :
     assert property (@(posedge clk) !aresetn || table_busy[index*2+:2] == expected_busy)

@@ -24,11 +24,11 @@ module ard_verdict_ring_chk (
   };
 
   // Last verdict written for one sequence number since its last lookup
-  logic                  written_reg;
+  logic                 written_reg;
   logic [`ARD_VD_W-1:0] word_reg;
-  logic                  write_hit;
-  logic                  overrun_hit;
-  logic                  looked_up;
+  logic                 write_hit;
+  logic                 overrun_hit;
+  logic                 looked_up;
   logic [`ARD_VD_W-1:0] expected;
 
   assign write_hit   = vd_valid && vd_seq == tracked_seq;
@@ -51,7 +51,7 @@ module ard_verdict_ring_chk (
   end
 
   // Hold the expected verdict until the first beat leaves
-  logic                  pending_reg;
+  logic                 pending_reg;
   logic [`ARD_VD_W-1:0] expected_reg;
 
   always_ff @(posedge clk) begin
@@ -76,7 +76,9 @@ module ard_verdict_ring_chk (
       (exit_valid && exit_first && exit_seq == tracked_seq && exit_verdict == expected_reg))
   else
     $error(
-        "ard_verdict: packet %0d left with verdict %h, written %h", tracked_seq, exit_verdict,
+        "ard_verdict: packet %0d left with verdict %h, written %h",
+        tracked_seq,
+        exit_verdict,
         expected_reg
     );
 
