@@ -1,0 +1,41 @@
+[tasks]
+forward
+keep
+
+[options]
+forward:
+mode bmc
+depth 14
+--
+keep:
+mode bmc
+depth 18
+--
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+# Read as one unit, since the unit checker's binding uses the shared macros
+# without including their file.
+read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal
+# Keep the unit checker's forwarding, window and write-port properties, whose
+# table shadow is costly, for the shorter run, and its uniqueness property
+# with the entry keeping check for the longer one. Its latency and time-step
+# checks are left to simulation.
+forward: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
+forward: select -assert-count 5 @kept
+forward: chformal -remove t:$check n:*u_keep_chk.* %i
+keep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
+keep: select -assert-count 1 @kept
+chformal -remove t:$check n:*u_ard_ftab_chk.* %i @kept %d
+prep -top ftab_formal
+memory_map
+opt -fast
+setundef -undriven -anyseq
+
+[files]
+rtl ../rtl
+sva sva
+ftab_formal.sv

@@ -1,0 +1,278 @@
+// Flow table formal harness
+
+`include "ard_defs.vh"
+
+module ftab_formal #(
+    parameter int BUCKETS = 2,
+    parameter int WAYS = 2,
+    parameter int KEYS = 3,
+    parameter int TICK_GAP = 8,
+    parameter int IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1
+) (
+    input logic clk,
+
+    // Free choices of every cycle
+    input logic                  op_valid,
+    input logic [ `ARD_OP_W-1:0] op_kind,
+    input logic [           1:0] key_select,
+    input logic                  dir,
+    input logic [     IDX_W-1:0] scan_bucket,
+    input logic                  tick,
+    input logic                  track,
+    input logic [`ARD_OPB_W-1:0] op_free,
+    input logic [`ARD_CLS_W-1:0] cls_data,
+    input logic                  cls_valid,
+    input logic [           1:0] policy_valid,
+    input logic [           3:0] policy_gen,
+    input logic                  nopolicy_fwd,
+    input logic                  collision_fwd,
+    input logic [          15:0] exc_fwd,
+
+    // Free choices held from the reset cycle on
+    input logic [                KEYS-1:0] family_start,
+    input logic [              KEYS*2-1:0] proto_start,
+    input logic [        KEYS*4*IDX_W-1:0] key_index_start,
+    input logic [32*`ARD_NUM_TIMEOUTS-1:0] timeouts_start,
+    input logic [                     1:0] phase_start,
+    input logic [                    31:0] now_start,
+    input logic                            fmark_start,
+    input logic [         `ARD_RULE_W-1:0] frule_start
+);
+
+  localparam int BKT_W = `ARD_FT_BKT_W;
+  localparam int CANON_W = `ARD_CANON_W;
+  localparam int NT = `ARD_NUM_TIMEOUTS;
+
+  // Reset in the first cycle only
+  logic aresetn = 1'b0;
+  logic init_done;
+
+  always_ff @(posedge clk) begin
+    aresetn <= 1'b1;
+  end
+
+  // Take each key's family, protocol and bucket in every table, and the
+  // timeout registers, in the reset cycle and hold them
+  logic [        KEYS-1:0] family_reg;
+  logic [      KEYS*2-1:0] proto_reg;
+  logic [KEYS*4*IDX_W-1:0] key_index_reg;
+  logic [       32*NT-1:0] timeouts_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      family_reg    <= family_start;
+      proto_reg     <= proto_start;
+      key_index_reg <= key_index_start;
+      timeouts_reg  <= timeouts_start;
+    end
+  end
+
+  // Build the keys. They differ in the low port, so they are distinct, and
+  // the table compares keys only for equality, so fixed addresses lose no case.
+  logic [KEYS*CANON_W-1:0] keys;
+
+  always_comb begin
+    keys = '0;
+    for (int index = 0; index < KEYS; index++) begin
+      logic [CANON_W-1:0] canon;
+      logic [        7:0] proto;
+      case (proto_reg[index*2+:2])
+        2'd0: proto = `ARD_PROTO_TCP;
+        2'd1: proto = `ARD_PROTO_UDP;
+        default: proto = family_reg[index] ? `ARD_PROTO_ICMPV6 : `ARD_PROTO_ICMP;
+      endcase
+      canon = '0;
+      canon[`ARD_CK_FAM_LSB] = family_reg[index];
+      canon[`ARD_CK_LOPORT_LSB+:16] = 16'(index + 1);
+      canon[`ARD_CK_PROTO_LSB+:8] = proto;
+      keys[index*CANON_W+:CANON_W] = canon;
+    end
+  end
+
+  // Rotate the slots from a free start phase
+  logic [1:0] slot_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      slot_reg <= phase_start;
+    end else begin
+      slot_reg <= slot_reg == `ARD_SLOT_MAINT ? `ARD_SLOT_PORT0 : slot_reg + 2'd1;
+    end
+  end
+
+  always_comb begin
+    assume (aresetn || phase_start <= `ARD_SLOT_MAINT);
+  end
+
+  // Step microsecond time by one at most once in TICK_GAP cycles
+  logic [ 7:0] since_tick_reg;
+  logic [31:0] now_reg;
+  logic        time_moves;
+
+  assign time_moves = aresetn && tick && since_tick_reg >= 8'(TICK_GAP);
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      since_tick_reg <= 8'd0;
+      now_reg        <= now_start;
+    end else if (time_moves) begin
+      since_tick_reg <= 8'd0;
+      now_reg        <= now_reg + 32'd1;
+    end else if (since_tick_reg != 8'hff) begin
+      since_tick_reg <= since_tick_reg + 8'd1;
+    end
+  end
+
+  // Flip the flush mark on a flush. The next flush waits until a scan of
+  // every bucket has entered after it.
+  logic                   fmark_reg;
+  logic [`ARD_RULE_W-1:0] frule_reg;
+  logic [    BUCKETS-1:0] sweep_wait_reg;
+  logic                   hop_valid;
+  logic                   is_flush;
+  logic                   is_scan;
+
+  assign hop_valid = aresetn && init_done && op_valid;
+  assign is_flush  = hop_valid && op_kind == `ARD_OP_FLUSH;
+  assign is_scan   = hop_valid && op_kind == `ARD_OP_SCAN;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      fmark_reg      <= fmark_start;
+      frule_reg      <= frule_start;
+      sweep_wait_reg <= '0;
+    end else if (is_flush) begin
+      fmark_reg      <= !fmark_reg;
+      frule_reg      <= `ARD_OPB_FRULE(op_free);
+      sweep_wait_reg <= '1;
+    end else if (is_scan) begin
+      sweep_wait_reg[scan_bucket] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (is_flush) begin
+      assume (sweep_wait_reg == '0);
+    end
+  end
+
+  // Allow packets in the port slots and the rest in the maintenance slot
+  always_comb begin
+    if (hop_valid) begin
+      assume (key_select < 2'(KEYS));
+      if (slot_reg == `ARD_SLOT_MAINT) begin
+        assume (op_kind == `ARD_OP_SCAN || op_kind == `ARD_OP_INSERT ||
+                op_kind == `ARD_OP_QUERY || op_kind == `ARD_OP_DELETE ||
+                op_kind == `ARD_OP_FLUSH);
+      end else begin
+        assume (op_kind == `ARD_OP_PKT);
+      end
+    end
+  end
+
+  // Narrow the wide numbers. Time moves by at most two microseconds within
+  // the depth of the proofs, so timeout registers above 15 behave as 15
+  // does, and host timeouts lie around the lowest valid value of 1,000. The
+  // TCP numbers keep 4 bits, so sequence wrap is left to simulation.
+  always_comb begin
+    for (int index = 0; index < NT; index++) begin
+      assume (timeouts_start[32*index+4+:28] == '0);
+    end
+    assume (`ARD_OPB_HTMO(op_free) >> 4 == 32'd62);
+    assume (op_free[`ARD_OPB_KEY_LSB+`ARD_KEY_SEQ_LSB+4+:28] == '0);
+    assume (op_free[`ARD_OPB_KEY_LSB+`ARD_KEY_ACK_LSB+4+:28] == '0);
+    assume (op_free[`ARD_OPB_KEY_LSB+`ARD_KEY_WIN_LSB+4+:12] == '0);
+    assume (op_free[`ARD_OPB_KEY_LSB+`ARD_KEY_PAYLEN_LSB+4+:12] == '0);
+  end
+
+  // Assemble the hashed operation
+  logic [`ARD_OPB_W-1:0] hop_data;
+  logic [   CANON_W-1:0] hop_canon;
+  logic [   4*BKT_W-1:0] hop_index;
+  logic [`ARD_KEY_W-1:0] key;
+
+  always_comb begin
+    hop_canon = keys[key_select*CANON_W+:CANON_W];
+    key = `ARD_OPB_KEY(op_free);
+    `ARD_KEY_FAM(key) = hop_canon[`ARD_CK_FAM_LSB];
+    `ARD_KEY_PROTO(key) = hop_canon[`ARD_CK_PROTO_LSB+:8];
+    hop_data = op_free;
+    `ARD_OPB_KIND(hop_data) = op_kind;
+    `ARD_OPB_PORT(hop_data) = slot_reg == `ARD_SLOT_PORT1;
+    `ARD_OPB_NOW(hop_data) = now_reg;
+    `ARD_OPB_FMARK(hop_data) = is_flush ? !fmark_reg : fmark_reg;
+    `ARD_OPB_FRULE(hop_data) = is_flush ? `ARD_OPB_FRULE(op_free) : frule_reg;
+    `ARD_OPB_KEY(hop_data) = key;
+    hop_index = '0;
+    for (int table_index = 0; table_index < 4; table_index++) begin
+      if (op_kind == `ARD_OP_SCAN) begin
+        hop_index[table_index*BKT_W+:IDX_W] = scan_bucket;
+      end else begin
+        hop_index[table_index*BKT_W+:IDX_W] =
+            key_index_reg[(key_select*4+table_index)*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+  // Unit under proof
+  logic                   vd_valid;
+  logic                   vd_port;
+  logic [ `ARD_SEQ_W-1:0] vd_seq;
+  logic [  `ARD_VD_W-1:0] vd_data;
+  logic                   hres_valid;
+  logic [  `ARD_CS_W-1:0] hres_status;
+  logic [  `ARD_ST_W-1:0] hres_state;
+  logic [           31:0] hres_age;
+  logic [`ARD_RULE_W-1:0] hres_rule;
+  logic [           31:0] hres_timeout;
+  logic [`ARD_STAT_N-1:0] stat_pulse;
+
+  ard_ftab #(
+      .BUCKETS(BUCKETS),
+      .WAYS   (WAYS)
+  ) u_ftab (
+      .aclk         (clk),
+      .aresetn      (aresetn),
+      .hop_valid    (hop_valid),
+      .hop_data     (hop_data),
+      .hop_canon    (hop_canon),
+      .hop_dir      (dir),
+      .hop_index    (hop_index),
+      .cls_valid    (cls_valid),
+      .cls_data     (cls_data),
+      .policy_valid (policy_valid),
+      .policy_gen   (policy_gen),
+      .nopolicy_fwd (nopolicy_fwd),
+      .collision_fwd(collision_fwd),
+      .exc_fwd      (exc_fwd),
+      .timeouts     (timeouts_reg),
+      .init_done    (init_done),
+      .vd_valid     (vd_valid),
+      .vd_port      (vd_port),
+      .vd_seq       (vd_seq),
+      .vd_data      (vd_data),
+      .hres_valid   (hres_valid),
+      .hres_status  (hres_status),
+      .hres_state   (hres_state),
+      .hres_age     (hres_age),
+      .hres_rule    (hres_rule),
+      .hres_timeout (hres_timeout),
+      .stat_pulse   (stat_pulse)
+  );
+
+  // Entries are kept until something removes them
+  ard_ftab_keep_chk u_keep_chk (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .track       (track),
+      .hop_valid   (hop_valid),
+      .hop_data    (hop_data),
+      .hop_canon   (hop_canon),
+      .hres_valid  (hres_valid),
+      .hres_status (hres_status),
+      .hres_state  (hres_state),
+      .hres_rule   (hres_rule),
+      .hres_timeout(hres_timeout)
+  );
+
+endmodule
