@@ -16,13 +16,20 @@ No test is known to fail.
 Flows not yet available
 -----------------------
 
-``make formal``, ``make synth`` and ``make pnr`` stop with an error that
-says they are not available yet. The SymbiYosys proofs of forwarding and
-key uniqueness on a 2-bucket, 2-way flow table are not part of the
-project yet. The full-size design has not been synthesized or timed,
+``make synth`` and ``make pnr`` stop with an error that says they are not
+available yet. The full-size design has not been synthesized or timed,
 and nothing has been placed or routed. The only timing figure is the
 flow table's unit run (``make syn-ftab``), which meets 450 MHz only with
 the synthesis tool's speed goal.
+
+Bounded flow-table proofs
+-------------------------
+
+The flow-table proofs of ``make formal`` are bounded at 14 and 18 cycles
+from reset, and they narrow the TCP numbers and the timeouts to 4 bits
+(see the formal proofs document). Longer histories, such as an entry that
+is updated several times before it expires, and sequence wrap are left to
+simulation.
 
 Coverage and mutants outside CI
 -------------------------------

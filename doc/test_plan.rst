@@ -433,3 +433,77 @@ sampled on ``aclk`` and disabled in reset.
        revalidation sweep, and waiting for the init sweeps
    * - ``cp_axil_write_slverr``, ``cp_axil_read_slverr``, ``cp_irq_raised``
      - SLVERR on a write and on a read, and the interrupt output raised
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below, which the formal proofs document
+describes. Each proved property also runs as a bound assertion in the
+four-state test named in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 24 26
+
+   * - Proof
+     - Property
+     - Kind
+     - Four-state test
+   * - ``ftab_forward``
+     - The flow table's update stage sees every older write, with the
+       window checks prepared from it (forwarding)
+     - bounded, depth 14
+     - ``formal_ftab_4state`` with the unit checker
+   * - ``ftab_keep``
+     - No key is held twice, and a host entry stays until a removing
+       operation
+     - bounded, depth 18
+     - ``formal_ftab_4state``
+   * - ``epoch``
+     - Every label and RFC read of a packet is of the bank of its epoch
+     - unbounded (PDR)
+     - ``formal_top_4state``
+   * - ``vline``
+     - Every beat leaves exactly L cycles after it entered, unchanged
+     - unbounded (k-induction, k = 4)
+     - ``formal_verdict_4state``
+   * - ``vring``
+     - A first beat leaves with the verdict written for its packet, in
+       order
+     - unbounded (k-induction, k = 2)
+     - ``formal_verdict_4state``
+   * - ``fifo_flops``, ``fifo_ram``
+     - A FIFO neither loses, repeats nor reorders a word
+     - unbounded (PDR)
+     - ``formal_fifo_4state``
+
+The flow-table proofs are bounded, because an induction would need an
+invariant for every register of the pipeline and for the 16 wide entries of
+the table. Their depths count cycles from reset. The reset and the sweep of
+the 2 buckets take cycles 0 to 2, so the first
+operation enters in cycle 3. An operation that enters in cycle c reads the
+RAM in cycle c, is in the update stage in cycle c + 5, writes back in cycle
+c + 6 and gives its result in cycle c + 8. Forwarding covers the 6 older
+operations in the four stages after the read, the update stage and the
+write-back stage. An operation 7 or more cycles younger reads the written
+RAM.
+
+``ftab_forward`` (depth 14, cycles 0 to 13) checks the view of every
+operation that enters in cycles 3 to 8 at its update stage. These six
+operations, one in every slot of two rotations, meet every forwarding
+distance from 1 to 5 cycles, which includes back-to-back packets of one
+flow from the two ports and every spacing of one to four cycles on one
+bucket. The write-back forwarding (distance 6) and the read of a bucket
+written back to the RAM first reach an update stage in cycles 14 and 15,
+which this proof does not reach. ``ftab_keep`` covers those paths in part,
+because a write there from a stale view that placed a key a second time
+fails its uniqueness check, which follows every write up to cycle 17.
+
+``ftab_keep`` (depth 18, cycles 0 to 17) checks the write of every
+operation that enters in cycles 3 to 11, nine operations that meet every
+forwarding distance and the RAM path, for a key held twice. Its keeping
+check needs a host insert, a later query of the same key three or six
+cycles on (the next maintenance slots) and the query's result 8 cycles
+after that, so the depth allows an insert in cycle 3, one more maintenance
+operation of another key (an insert, a delete, a query or a scan) and four
+packets in between, and a query in cycle 9.

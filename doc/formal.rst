@@ -1,0 +1,337 @@
+Formal proofs
+=============
+
+SymbiYosys proves, on small configurations of the units, the properties
+that simulation is least likely to reach: that the flow table never holds a
+key twice, sees every older write and keeps every entry until something
+removes it, that every packet is classified under the bank of its own
+epoch, that each port hands every beat out exactly L cycles after it came
+in with the verdict written for its packet, and that a FIFO neither loses,
+repeats nor reorders a word. Each proof has a harness in ``formal/`` that
+drives the unit's inputs freely within the limits the specification sets.
+
+Every proved property is also a concurrent assertion in a bound checker,
+either the unit's own checker in ``rtl/sva/`` or a checker of the formal
+flow in ``formal/sva/``. The proofs read the same checker files that the
+simulation tests bind, so the property that is proved is the one that runs
+in simulation.
+
+Running the proofs
+------------------
+
+Run every proof with::
+
+    make formal JOBS=3
+
+Each proof runs in ``build/formal/NAME`` with its log in
+``build/formal/NAME.log``, as many at once as ``JOBS`` allows. Each prints
+one line with its result, the kind of proof, the engine and the run time,
+and ``make formal`` ends with a summary. The target fails unless every
+proof passed. A counterexample, an undecided proof, a run past its time
+limit, a missing tool and a configuration that does not build are all
+failures. Run one proof with ``make formal-NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Unit and size
+     - Kind
+     - Engine
+   * - ``ftab_forward``
+     - ``ard_ftab`` with ``ard_state``, 2 buckets by 2 ways in each of its
+       4 tables
+     - bounded, depth 14
+     - smtbmc with Bitwuzla
+   * - ``ftab_keep``
+     - the same
+     - bounded, depth 18
+     - smtbmc with Bitwuzla
+   * - ``epoch``
+     - ``ard_label`` and ``ard_rfc`` joined as in the top level
+     - unbounded, PDR
+     - ABC ``pdr``
+   * - ``vline``
+     - ``ard_verdict_port``, L of 96, full beat width
+     - unbounded, k-induction with k = 4
+     - smtbmc with Yices
+   * - ``vring``
+     - ``ard_verdict_port``, verdict ring of 128 entries
+     - unbounded, k-induction with k = 2
+     - smtbmc with Yices
+   * - ``fifo_flops``
+     - ``ard_fifo``, 8 words of 4 bits in flops
+     - unbounded, PDR
+     - ABC ``pdr``
+   * - ``fifo_ram``
+     - ``ard_fifo``, 8 words of 4 bits in the RAM wrapper
+     - unbounded, PDR
+     - ABC ``pdr``
+
+Results
+-------
+
+The table gives one run of ``make formal JOBS=3``. Every proof passed. The
+run took 9.5 minutes on a build machine shared with other jobs (a load of
+about 30 on 8 cores), and 7.8 minutes of processor time in all. The two
+flow-table proofs take most of it and run side by side, so on three free
+cores the run takes about 4 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Wall time (s)
+     - Processor time (s)
+   * - ``ftab_forward``
+     - pass
+     - 569
+     - 220
+   * - ``ftab_keep``
+     - pass
+     - 536
+     - 181
+   * - ``epoch``
+     - pass
+     - 6
+     - 1
+   * - ``vline``
+     - pass
+     - 37
+     - 10
+   * - ``vring``
+     - pass
+     - 113
+     - 33
+   * - ``fifo_flops``
+     - pass
+     - 37
+     - 10
+   * - ``fifo_ram``
+     - pass
+     - 64
+     - 15
+
+The flow-table proofs stop at 10 minutes and every other proof at 4 or 5
+minutes, and a proof stopped that way fails.
+
+Flow table
+----------
+
+The harness ``formal/ftab_formal.sv`` uses only the ports and parameters
+of ``ard_ftab``, which it sets to ``BUCKETS = 2`` and ``WAYS = 2``. The
+number of tables is fixed at 4 by the design, so that is the smallest
+table the proof can take. Three keys, which differ in their low port, each
+get a free bucket in every table, held from reset, so keys collide in one
+bucket and compete for its ways. Each key's family and protocol (TCP, UDP
+or an ICMP echo) are free as well. The table compares keys only for
+equality, so fixed addresses lose no case.
+
+After the sweep that follows reset, every cycle may carry one operation
+within the slot rotation: a packet of either direction on the two port
+slots, and a scan of either bucket or a host insert, query, delete or flush
+on the maintenance slot. A flush flips the mark and names a free rule, and
+the next flush waits until a scan of every bucket has entered after it.
+The classification, the policy inputs and every field of an operation that
+the harness does not fix are free in every cycle. Time starts at a free
+value and steps by one microsecond at most once in 8 cycles.
+
+The update stage computes every result (hit or miss, state, verdict and
+host status) and the entry it writes from its view of the four buckets and
+the operation, using the flags and window checks that earlier stages
+prepared. The first three properties below therefore give every operation
+the results of a table that applies the operations one at a time. The
+properties of ``ard_ftab_chk`` are read through the unit's own binding,
+which follows the unit's RTL, so the harness itself needs no internal name.
+
+Both flow-table proofs use this harness. ``ftab_forward`` proves the
+first three rows below and ``a_one_writer``, and ``ftab_keep`` proves the
+uniqueness and keeping properties. They are split because the table
+shadow that the forwarding check keeps costs most of the run time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - The update stage sees the youngest older write to each of its four
+       buckets, or the RAM where none is in flight, so back-to-back and
+       closely spaced operations on one bucket act as if applied one at a
+       time
+     - ``a_view_current`` in ``ard_ftab_chk``
+   * - The key and live flags of the update stage match the buckets it sees
+     - ``a_flags_current`` in ``ard_ftab_chk``
+   * - The TCP window checks and window values that earlier stages prepared
+       match those of the entry the update stage really hits
+     - ``a_checks_current``, ``a_own_values`` in ``ard_ftab_chk``
+   * - After every write the key of the operation is live at most once
+       among its four candidate buckets, which are the only places it can be
+       held
+     - ``a_key_unique`` in ``ard_ftab_chk``
+   * - No operation writes during the sweep after reset
+     - ``a_one_writer`` in ``ard_ftab_chk``
+   * - A query of a key that a host insert placed returns it with the
+       inserted state, rule and timeout, unless a delete, an insert or a
+       packet of the key or a flush came in between
+     - ``a_keep_found`` in ``ard_ftab_keep_chk``
+
+The last property is the one against loss. An entry may leave or change
+only by the operations that the specification lists: expiry, an RST or FIN
+close and a failed revalidation (the last three by a packet of the key), a
+host delete, a host insert of the key, which rewrites it, and a flush. The
+checker drops a query that comes after the entry's timeout, and every
+other operation, including inserts, packets and scans of colliding keys,
+must leave the entry in place.
+
+Both proofs are bounded. The test plan gives their depths and the
+operations and forwarding distances that those depths reach, in its
+section on formal proofs.
+
+To keep the runs short the harness narrows some wide numbers. The timeout
+registers keep their low 4 bits, because time moves by at most two
+microseconds within the depth, so larger timeouts behave alike. Host
+timeouts lie between 992 and 1,007, around the lowest valid value of
+1,000. The TCP sequence, acknowledgment, window and length fields keep 4
+bits, so sequence wrap is not covered. The proofs leave out reset after
+the first cycle, the collision action (with three keys the candidate
+buckets of a key are never all full), and the verdict and host result
+values beyond those named above. The unit testbench checks these against
+the reference model.
+
+Epoch
+-----
+
+The harness ``formal/epoch_formal.sv`` joins ``ard_label`` and ``ard_rfc``
+as the top level does, with free operations, a free epoch on every
+operation (so a commit can fall between any two slots), a free table port
+and free resets. The RAM wrapper is replaced by ``formal/ram_free.sv``,
+whose read data is free in every cycle, because the property concerns which
+bank is read and not what it holds. The checkers ``ard_label_epoch_chk`` and
+``ard_rfc_epoch_chk`` keep the packets and their epochs of the last cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - Each of the 8 label levels and 6 RFC tables reads exactly in the
+       cycle that the packet's place in the pipeline gives, and only the
+       bank of the packet's epoch
+     - ``a_label_bank_read``, ``a_rfc_bank_read``
+   * - The data returned one cycle later is taken from that bank
+     - ``a_label_bank_data``, ``a_rfc_bank_data``
+
+Together these show that every table a packet reads in classification
+belongs to the epoch stamped in its slot, across a commit at any cycle. The
+overlay holds no banked state. The flow table reads the policy state of a
+packet (``policy_valid`` and ``policy_gen``) by the epoch field of its own
+operation, in one stage, so it needs no proof of its own.
+
+Delay line and verdict ring
+---------------------------
+
+The harness ``formal/vline_formal.sv`` drives ``ard_verdict_port`` with
+free beats, verdicts and resets. The checker ``ard_verdict_line_chk``
+follows one input cycle, with or without a beat, chosen freely, to the cycle
+L later. The unit has no parameter for its width or for L, so the proof
+runs at the real L of 96 and the full 512-bit beat, which still closes in
+under a minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - A cycle with a beat gives a beat exactly L cycles later, and a cycle
+       without one gives none
+     - ``a_line_valid``
+   * - The beat leaves with its data, keep, last and user unchanged
+     - ``a_line_beat``
+   * - Nothing leaves in the first L cycles after reset
+     - ``a_line_quiet``
+
+Since every input cycle leaves exactly L cycles later, beats keep their
+order and none is lost or repeated. The induction uses helper assertions in
+the harness that tie the tracked cycle to its word in the delay-line RAM and
+to the read registers behind it.
+
+The harness ``formal/vring_formal.sv`` proves the verdict side. The delay
+line is covered by the proof above, so its read data is cut to free values
+here and its RAM drops out. The checker ``ard_verdict_ring_chk`` follows
+one sequence number, chosen freely, and records the last verdict or
+overrun written for it since its last lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - A first beat leaves with the verdict written for its sequence number
+       before its lookup, one cycle before it leaves, or with an overrun
+       when none was written
+     - ``a_ring_verdict``
+   * - First beats leave with sequence numbers 0, 1, 2 and so on, in order
+     - ``a_ring_order``
+
+The lookup is made L - 1 cycles after the first beat entered, so a verdict
+written up to L - 2 cycles after the first beat entered is the one it
+leaves with. That every verdict arrives within this window follows from
+the latency budget of the pipeline, which the top-level tests measure.
+
+FIFO
+----
+
+The harness ``formal/fifo_formal.sv`` drives ``ard_fifo`` freely, with
+pushes, pops, data and resets in any cycle. It runs once with the words in
+flops and once through the RAM wrapper (``FLOP_MAX_BITS = 0``). The checker
+``ard_fifo_track_chk`` follows one pushed word, chosen freely, by its
+position. A word lost, repeated or reordered ahead of it moves it, so the
+word at the head when its turn comes is the wrong one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - The tracked word leaves unchanged, after exactly the words pushed
+       before it
+     - ``a_track_data``
+   * - The tracked word stays in the FIFO until it leaves
+     - ``a_track_held``
+   * - The count never exceeds the depth, ready is low when full and valid
+       is low when empty
+     - ``a_count_bound``, ``a_full_refuses``, ``a_empty_quiet``
+   * - A stored word is shown at the output within one cycle
+     - ``a_head_shown``
+
+Simulation
+----------
+
+The checkers of ``formal/sva/`` are bound by the ``*_bind.sv`` files next to
+them. Each set runs in one four-state test, which ``make test`` runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checkers
+     - Test
+     - Binding
+   * - ``ard_fifo_track_chk``
+     - ``formal_fifo_4state`` (the primitives testbench)
+     - every ``ard_fifo``, following the next word pushed once the last
+       one has left
+   * - ``ard_verdict_line_chk``, ``ard_verdict_ring_chk``
+     - ``formal_verdict_4state`` (the slot and verdict testbench)
+     - every ``ard_verdict_port``, the ring checker following sequence
+       number 3
+   * - ``ard_ftab_keep_chk``
+     - ``formal_ftab_4state`` (the flow-table testbench, ``host``
+       sequence, which inserts and queries keys)
+     - ``ard_ftab``, following the first host insert and every later one
+       once the last is spoiled
+   * - ``ard_label_epoch_chk``, ``ard_rfc_epoch_chk``
+     - ``formal_top_4state`` (the top-level ``smoke`` test)
+     - ``ard_label`` and ``ard_rfc``
+
+The unit checker ``ard_ftab_chk`` runs in every flow-table test already.

@@ -108,7 +108,9 @@ summary, and `make mutants` plants the one-line faults of the mutation
 table in copies of the RTL and checks that the tests catch them. On 8
 cores the command takes about 20 minutes. `make coverage` measures line,
 branch and cover-point coverage over the same tests, and is not part of
-the command yet (see the known issues). `make help` lists the other targets. Outputs go to `build/`,
+the command yet (see the known issues). `make formal` runs the SymbiYosys
+proofs described in [doc/formal.rst](doc/formal.rst), which need Yosys with
+its slang front end, SymbiYosys, Yices, Bitwuzla and ABC. `make help` lists the other targets. Outputs go to `build/`,
 and `SEED=N` selects the random seed of the tests (1 by default).
 
 `.ci/run` installs what the checks need and runs the same command.
