@@ -1,6 +1,6 @@
 // Verdict ring checker binding
 
-// Follow sequence number 3, which every run of more than three packets reuses
+// Follow sequence number 3, which every run of four packets or more reaches
 bind ard_verdict_port ard_verdict_ring_chk u_ard_verdict_ring_chk (
     .clk         (aclk),
     .aresetn     (aresetn),
