@@ -749,7 +749,7 @@ static void packet_op(ard_ftab *t, const ard_flow_op *op,
     flow_packet(t, op, &l, res);
 }
 
-/* Scanner step: a step that removes several entries pulses REMOVE once */
+/* Scanner step: REMOVE grows by every entry the step reclaims */
 static void scan_op(ard_ftab *t, const ard_flow_op *op,
                     ard_flow_op_result *res)
 {

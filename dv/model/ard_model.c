@@ -290,12 +290,18 @@ static void slot_op(const ard_model *m, uint64_t slot, unsigned kind,
     op->exc_action = m->exc_action;
 }
 
-static void apply_pulses(ard_model *m, uint32_t pulses)
+/* Add an operation's statistics. REMOVE grows by the entries removed,
+ * up to 32 for one scanner step, and every other statistic by one. */
+static void apply_stats(ard_model *m, const ard_flow_op_result *res)
 {
     unsigned i;
 
     for (i = 0; i < ARD_STAT_N; i++) {
-        if ((pulses >> i) & 1)
+        if (!((res->stat >> i) & 1))
+            continue;
+        if (i == ARD_STAT_REMOVE)
+            m->stat[i] += res->removed;
+        else
             stat_pulse(m, i);
     }
 }
@@ -304,7 +310,7 @@ static void run_op(ard_model *m, uint64_t slot, const ard_flow_op *op,
                    ard_flow_op_result *res)
 {
     ard_ftab_execute(m->ftab, op, res);
-    apply_pulses(m, res->stat);
+    apply_stats(m, res);
     if (m->trace)
         m->trace(m->trace_user, slot, op, res);
 }
@@ -328,7 +334,7 @@ unsigned ard_model_flow_op(ard_model *m, const ard_flow_op *op,
     if (!ard_ftab_op_fits(op))
         return ARD_FLOW_OP_REFUSED;
     ard_ftab_execute(m->ftab, op, res);
-    apply_pulses(m, res->stat);
+    apply_stats(m, res);
     m->op_level = 1;
     m->last_op = *op;
     return ARD_FLOW_OP_DONE;

@@ -324,9 +324,10 @@ typedef struct ard_flow_op_result {
     unsigned host_rule;
     uint32_t timeout_us;
 
-    /* Statistics pulses of the operation, bit i for STAT[i]. Only
+    /* Statistics that the operation moves, bit i for STAT[i]. Only
      * EXCEPTION, COLLISION, OUT_OF_STATE, INSERT and REMOVE come from the
-     * flow table, each at most once per operation. */
+     * flow table. REMOVE grows by removed (0 to 32 for a scanner step),
+     * every other statistic by one. */
     uint32_t stat;
 
     /* Canonical key, side and candidate bucket of each table, for a host
@@ -341,7 +342,7 @@ typedef struct ard_flow_op_result {
     int hit;
     int inserted;
     int revalidated;
-    unsigned removed;         /* entries removed */
+    unsigned removed;         /* entries removed, the REMOVE increment */
     int placed;
     unsigned table;
     unsigned bucket;

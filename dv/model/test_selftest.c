@@ -1605,9 +1605,9 @@ static void test_flow_ops(void)
     CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "delete again");
     CHECK_EQ(res.status, ARD_CS_NOT_FOUND, "deleted entry is gone");
 
-    /* The specification counts a scanner step that removes several
-     * entries once in REMOVE. Fill the table with short-lived entries
-     * and scan the bucket index that holds the most. */
+    /* A scanner step adds every entry it reclaims to REMOVE. Fill the
+     * table with short-lived entries and scan the bucket index that holds
+     * the most. */
     ard_rand_seed(&rand, 15);
     ard_flow_op_init(&op);
     op.policy_valid = 1;
@@ -1642,13 +1642,76 @@ static void test_flow_ops(void)
     op.scan = bucket;
     CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "scanner step");
     CHECK_EQ(res.removed, fullest, "scanner step removes every entry");
-    CHECK_EQ(res.stat, 1u << ARD_STAT_REMOVE, "one REMOVE pulse");
-    CHECK_EQ(ard_model_stat(m, ARD_STAT_REMOVE) - removes, 1,
-             "REMOVE counts the step once");
+    CHECK_EQ(res.stat, 1u << ARD_STAT_REMOVE, "scanner step moves REMOVE");
+    CHECK_EQ(ard_model_stat(m, ARD_STAT_REMOVE) - removes, fullest,
+             "REMOVE counts every entry of the step");
     CHECK(!res.verdict_valid && !res.host_valid,
           "scanner step answers nothing");
     printf("    scanner step removed %u entries of bucket %u\n", fullest,
            bucket);
+
+    /* Flushed entries count one each when a scanner step reclaims them */
+    ard_model_free(m);
+    m = ard_model_new(NULL);
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op.now_us = 3000;
+    op.host_state = ARD_ST_UDP_NEW;
+    op.host_timeout_us = 1000000;
+    op.host_rule = 17;
+    for (i = 0; i < 3000; i++) {
+        op_host(&op, ARD_OP_INSERT, (uint32_t)ard_rand_next(&rand), server,
+                1000, 53, ARD_PROTO_UDP);
+        CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE,
+                 "insert under rule 17");
+    }
+    fullest = 0;
+    for (i = 0; i < ARD_FT_BUCKETS; i++) {
+        unsigned count = 0;
+        unsigned table;
+        unsigned way;
+
+        for (table = 0; table < ARD_FT_TABLES; table++)
+            for (way = 0; way < ARD_FT_WAYS; way++)
+                count += ard_model_flow_slot(m, table, i, way)->valid;
+        if (count > fullest) {
+            fullest = count;
+            bucket = i;
+        }
+    }
+    removes = ard_model_stat(m, ARD_STAT_REMOVE);
+    ard_flow_op_init(&op);
+    op.kind = ARD_OP_SCAN;
+    op.policy_valid = 1;
+    op.now_us = 3100;
+    op.frule = 17;
+    op.fmark = 1;
+    op.scan = bucket;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE,
+             "scanner step after a flush");
+    CHECK_EQ(res.removed, fullest, "scanner step reclaims every flushed entry");
+    CHECK_EQ(ard_model_stat(m, ARD_STAT_REMOVE) - removes, fullest,
+             "REMOVE counts every flushed entry");
+    printf("    scanner step reclaimed %u flushed entries of bucket %u\n",
+           fullest, bucket);
+
+    /* An insert into the way of an expired entry adds nothing to REMOVE */
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op.now_us = 5000;
+    op.host_state = ARD_ST_UDP_NEW;
+    op.host_timeout_us = 1000;
+    op_host(&op, ARD_OP_INSERT, client, server, 1234, 53, ARD_PROTO_UDP);
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE,
+             "insert of a short-lived entry");
+    op.now_us = 6001;
+    removes = ard_model_stat(m, ARD_STAT_REMOVE);
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE,
+             "insert after expiry");
+    CHECK_EQ(res.status, ARD_CS_DONE, "expired entry is a miss");
+    CHECK_EQ(res.stat, 1u << ARD_STAT_INSERT, "reuse moves INSERT alone");
+    CHECK_EQ(ard_model_stat(m, ARD_STAT_REMOVE), removes,
+             "reuse of an expired way leaves REMOVE");
 
     /* The specification requires an ICMP key to be an echo message of its
      * own family, so other inserts never reach the flow table */
