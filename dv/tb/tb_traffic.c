@@ -196,6 +196,22 @@ static tb_pkt *tb_queue(int port_index, const uint8_t *data, unsigned len,
     return pkt;
 }
 
+tb_pkt *tb_send_unpaced(int port, const uint8_t *data, unsigned len,
+                        int64_t first_cycle)
+{
+    int64_t start = ports[port].last_cycle + 1;
+
+    if (start < tb_earliest()) {
+        start = tb_earliest();
+    }
+    if (first_cycle < start) {
+        tb_fail("port %d: a frame cannot start at cycle %lld (earliest %lld)",
+                port, (long long)first_cycle, (long long)start);
+        return NULL;
+    }
+    return tb_queue(port, data, len, 0, NULL, first_cycle);
+}
+
 tb_pkt *tb_send(int port, const uint8_t *data, unsigned len, int mac_error,
                 const unsigned *gaps)
 {

@@ -75,6 +75,12 @@ tb_pkt *tb_send(int port, const uint8_t *data, unsigned len, int mac_error,
 tb_pkt *tb_send_at(int port, const uint8_t *data, unsigned len,
                    int mac_error, int64_t first_cycle);
 
+/* Queue a frame whose first beat must be accepted at first_cycle, above
+ * line rate if need be, one beat per cycle at most. Later frames sent at
+ * line rate wait until the link has carried it. */
+tb_pkt *tb_send_unpaced(int port, const uint8_t *data, unsigned len,
+                        int64_t first_cycle);
+
 /* Earliest cycle at which the next frame of a port can start */
 int64_t tb_port_next_start(int port);
 
