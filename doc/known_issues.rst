@@ -13,12 +13,13 @@ Failing tests
 
 ``review_stats``
    Two statistics count short on the current RTL. A scanner step that
-   reclaims several expired entries of one bucket index adds one to
-   REMOVE instead of one per entry (6 entries gave 1, the model 6).
-   During a 30-cycle burst in which both ports discard a log record in
-   every cycle, LOG_DROP falls short by the cycles beyond the first 7
-   (83 counted, 106 records discarded). The statistics fix of the RTL
-   covers both, and the test is expected to pass once it is merged.
+   reclaims several expired or flushed entries of one bucket index adds
+   one to REMOVE instead of one per entry (5 entries gave 1, the model 5,
+   both after expiry and after a flush). During a 30-cycle burst in which
+   both ports discard a log record in every cycle, LOG_DROP falls short
+   by the cycles beyond the first 7 (83 counted, 106 records discarded).
+   The statistics fix of the RTL covers both, and the test is expected
+   to pass once it is merged.
 
 Flows not yet available
 -----------------------

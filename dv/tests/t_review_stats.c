@@ -1,5 +1,6 @@
 /* Statistics events that meet in one cycle */
 
+#include <stdio.h>
 #include <string.h>
 
 #include "t_review.h"
@@ -15,6 +16,9 @@
 #define SCAN_KEY_DRAWS 200000u
 #define SCAN_EXPIRY_LEAD_US 1100u
 #define SCAN_SETTLE_US 30u
+#define REUSE_OFFSET 20
+#define LONG_TIMEOUT_US 60000000u
+#define FLUSH_RULE 17u
 
 /* Scanner steps of the model that removed entries, for the report */
 static unsigned scan_steps;
@@ -198,21 +202,87 @@ static void fill_part(void)
     review_capture_free(&syns);
 }
 
-/* Several entries of one bucket index expire together, and one scanner
- * step reclaims them all */
-static void remove_by_one_scan(void)
+/* A statistic on the design and on the model */
+typedef struct stat_pair {
+    uint32_t design;
+    uint32_t model;
+} stat_pair;
+
+static stat_pair read_stat(unsigned index)
 {
-    ard_flow_key keys[SCAN_ENTRIES];
-    uint32_t expiry_us;
-    uint32_t remove_before;
-    uint32_t remove_after;
-    uint32_t model_before = 0;
-    uint32_t model_after = 0;
+    stat_pair value = {review_stat(index), 0};
+
+    ard_reg_read(tb_mdl_now(), ARD_REG_STAT(index), &value.model);
+    return value;
+}
+
+/* Compare the growth of a statistic on both with the expected count */
+static void expect_growth(const char *what, unsigned index, stat_pair before,
+                          uint32_t expected)
+{
+    stat_pair after = read_stat(index);
+    uint32_t design = after.design - before.design;
+    uint32_t model = after.model - before.model;
+    char label[96];
+
+    tb_info("%s: grew by %u on the design, %u on the model, %u expected",
+            what, design, model, expected);
+    snprintf(label, sizeof label, "%s on the model", what);
+    tb_expect_u32(label, model, expected);
+    snprintf(label, sizeof label, "%s on the design", what);
+    tb_expect_u32(label, design, model);
+}
+
+/* Place keys at one bucket index, each under the given rule, and give the
+ * number the model placed there */
+static unsigned insert_at_index(const ard_flow_key *keys, unsigned count,
+                                unsigned index, uint32_t expiry_us,
+                                uint32_t timeout_us, unsigned rule)
+{
+    unsigned placed = 0;
+
+    for (unsigned i = 0; i < count; i++) {
+        uint32_t now_us = (uint32_t)(tb_now() / ARD_TICK_CYCLES);
+        unsigned table;
+        unsigned bucket;
+        unsigned way;
+        ard_flow_entry entry;
+
+        review_insert("host insert at one bucket index", &keys[i],
+                      ARD_ST_ESTABLISHED,
+                      expiry_us ? expiry_us - now_us : timeout_us, rule);
+        if (ard_model_flow_find(tb_model_raw(), &keys[i], &entry, &table,
+                                &bucket, &way) &&
+            bucket == index) {
+            placed++;
+        }
+    }
+    return placed;
+}
+
+/* Several entries of one bucket index expire together, and one scanner
+ * step reclaims them all. One of them is inserted again into its own
+ * expired way before the scanner gets there, and the others are then
+ * flushed. */
+static void remove_at_one_index(void)
+{
     static unsigned live[ARD_FT_TABLES][ARD_FT_BUCKETS];
+    ard_flow_key keys[SCAN_ENTRIES];
+    const ard_flow_entry *reused;
+    ard_flow_entry entry;
+    unsigned reused_table = 0;
+    unsigned reused_bucket = 0;
+    unsigned reused_way = 0;
+    unsigned table;
+    unsigned bucket;
+    unsigned way;
+    uint32_t expiry_us;
+    stat_pair insert_before;
+    stat_pair remove_before;
     unsigned index = 0;
     unsigned most_free = 0;
     unsigned found;
-    unsigned placed = 0;
+    unsigned placed;
 
     /* Take the bucket index with the most free ways */
     fill_part();
@@ -238,44 +308,66 @@ static void remove_by_one_scan(void)
         return;
     }
     ard_model_flow_trace(tb_model_raw(), count_scans, NULL);
-    remove_before = review_stat(ARD_STAT_REMOVE);
-    ard_reg_read(tb_mdl_now(), ARD_REG_STAT(ARD_STAT_REMOVE), &model_before);
 
     /* Give each entry the timeout that ends at one microsecond, so that
      * they expire together */
     expiry_us = (uint32_t)(tb_now() / ARD_TICK_CYCLES) + SCAN_EXPIRY_LEAD_US;
-    for (unsigned i = 0; i < found; i++) {
-        uint32_t now_us = (uint32_t)(tb_now() / ARD_TICK_CYCLES);
-        unsigned table;
-        unsigned bucket;
-        unsigned way;
-        ard_flow_entry entry;
-
-        review_insert("host insert at one bucket index", &keys[i],
-                      ARD_ST_ESTABLISHED, expiry_us - now_us, 0);
-        if (ard_model_flow_find(tb_model_raw(), &keys[i], &entry, &table,
-                                &bucket, &way) &&
-            bucket == index) {
-            placed++;
-        }
-    }
+    placed = insert_at_index(keys, found, index, expiry_us, 0, 0);
     tb_expect_u32("entries the model placed at the index", placed, found);
-    tb_info("remove by one scanner step: %u entries at bucket index %u, "
-            "expiring at %u us",
+    tb_info("remove at one index: %u entries at bucket index %u, expiring at "
+            "%u us",
             placed, index, expiry_us);
+    ard_model_flow_find(tb_model_raw(), &keys[0], &entry, &reused_table,
+                        &reused_bucket, &reused_way);
 
+    /* Insert the first key again just after expiry, into its own way */
+    tb_wait_until((int64_t)(expiry_us + 1) * ARD_TICK_CYCLES + REUSE_OFFSET);
+    reused = ard_model_flow_slot(tb_model(), reused_table, reused_bucket,
+                                 reused_way);
+    if (!reused->valid) {
+        tb_fail("the scanner reclaimed bucket index %u before the insert "
+                "into an expired way",
+                index);
+    }
+    insert_before = read_stat(ARD_STAT_INSERT);
+    remove_before = read_stat(ARD_STAT_REMOVE);
+    insert_at_index(keys, 1, index, 0, LONG_TIMEOUT_US, 0);
+    if (!ard_model_flow_find(tb_model_raw(), &keys[0], &entry, &table,
+                             &bucket, &way) ||
+        entry.tmo != LONG_TIMEOUT_US) {
+        tb_fail("model holds no new entry of the first key");
+    } else if (table != reused_table || bucket != reused_bucket ||
+               way != reused_way) {
+        tb_fail("new entry of the first key at table %u bucket %u way %u, "
+                "not in its expired way",
+                table, bucket, way);
+    }
+    expect_growth("INSERT after an insert into an expired way",
+                  ARD_STAT_INSERT, insert_before, 1);
+    expect_growth("REMOVE after an insert into an expired way",
+                  ARD_STAT_REMOVE, remove_before, 0);
+
+    /* The scanner then takes the others out in one step */
+    remove_before = read_stat(ARD_STAT_REMOVE);
     tb_wait_until((int64_t)(expiry_us + SCAN_SETTLE_US) * ARD_TICK_CYCLES);
-    remove_after = review_stat(ARD_STAT_REMOVE);
-    ard_reg_read(tb_mdl_now(), ARD_REG_STAT(ARD_STAT_REMOVE), &model_after);
+    expect_growth("REMOVE after the scanner step", ARD_STAT_REMOVE,
+                  remove_before, found - 1);
     tb_info("model: %u removing scanner steps, largest %u entries at index "
             "%u",
             scan_steps, scan_largest, scan_largest_index);
-    tb_info("REMOVE grew by %u on the design, %u on the model, %u entries "
-            "expired",
-            remove_after - remove_before, model_after - model_before, found);
-    tb_expect_u32("REMOVE on the model", model_after - model_before, found);
-    tb_expect_u32("REMOVE after the scanner step",
-                  remove_after - remove_before, model_after - model_before);
+
+    /* Place the others again under one rule and flush it */
+    placed = insert_at_index(&keys[1], found - 1, index, 0, LONG_TIMEOUT_US,
+                             FLUSH_RULE);
+    tb_expect_u32("entries placed again at the index", placed, found - 1);
+    remove_before = read_stat(ARD_STAT_REMOVE);
+    scan_largest = 0;
+    tb_expect_same("flush", ard_flow_flush(tb_rtl(), FLUSH_RULE),
+                   ard_flow_flush(tb_mdl(), FLUSH_RULE));
+    tb_info("model: largest flushed step %u entries at index %u",
+            scan_largest, scan_largest_index);
+    expect_growth("REMOVE after the flush", ARD_STAT_REMOVE, remove_before,
+                  found - 1);
     ard_model_flow_trace(tb_model_raw(), NULL, NULL);
 }
 
@@ -283,6 +375,6 @@ TB_TEST(review_stats)
 {
     review_start("statistics events in one cycle", 1200000);
     log_drops_in_one_cycle();
-    remove_by_one_scan();
+    remove_at_one_index();
     tb_check_stats();
 }
