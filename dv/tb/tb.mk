@@ -93,3 +93,20 @@ TB_FOUR_STATE_C := $(TB_C_SRC) $(MODEL_LIB_SRC)
 TB_FOUR_STATE_FLAGS := $(TB_INCLUDES) -I$(VERILATOR_ROOT_DIR)/include/vltstd
 $(eval $(call four_state_test,tb-smoke-4state,tb_top,$(TB_LIST),$(TB_FOUR_STATE_C),$(TB_FOUR_STATE_FLAGS),+test=smoke +cases=$(abspath $(TB_GEN)) +sources=$(abspath $(TB_CASE_DIR))))
 test-tb-smoke-4state: tb-cases
+
+# Long runs outside make test, on the same testbench build
+
+# Collision rate on the RTL: 27,852 SYNs fill the table to 85 %, then
+# TB_CHURN_STEPS pairs of an RST and a new SYN keep it there
+TB_CHURN_STEPS ?= 100000
+.PHONY: tb-churn
+
+$(TB_GEN)/churn-$(TB_CHURN_STEPS).done: $(TB_CASE_DIR)/churn.py $(TB_CASE_DIR)/tbcase.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< $(TB_GEN) $(TB_CHURN_STEPS)
+	@rm -f $(TB_GEN)/churn-*.done
+	@touch $@
+
+tb-churn: $(TB_SIM) $(TB_SO) $(TB_GEN)/churn-$(TB_CHURN_STEPS).done
+	@echo "tb churn: running with seed $(TB_SEED), $(TB_CHURN_STEPS) churn steps"
+	$(TB_SIM) +test=churn $(TB_RUN_FLAGS) 2>&1 | tee $(TB_BUILD)/churn.log
