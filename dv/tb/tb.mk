@@ -110,3 +110,10 @@ $(TB_GEN)/churn-$(TB_CHURN_STEPS).done: $(TB_CASE_DIR)/churn.py $(TB_CASE_DIR)/t
 tb-churn: $(TB_SIM) $(TB_SO) $(TB_GEN)/churn-$(TB_CHURN_STEPS).done
 	@echo "tb churn: running with seed $(TB_SEED), $(TB_CHURN_STEPS) churn steps"
 	$(TB_SIM) +test=churn $(TB_RUN_FLAGS) 2>&1 | tee $(TB_BUILD)/churn.log
+
+# Latency under load at the full count: 52,000 frames per port with host
+# commands back to back, where make test's tb_rate sends 6,000
+.PHONY: tb-rate-full
+tb-rate-full: $(TB_SIM) $(TB_SO) tb-cases
+	@echo "tb rate_full: running with seed $(TB_SEED)"
+	$(TB_SIM) +test=rate_full $(TB_RUN_FLAGS) 2>&1 | tee $(TB_BUILD)/rate_full.log

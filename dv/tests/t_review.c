@@ -6,7 +6,7 @@
 
 #include "t_review.h"
 
-#define MAX_KEYS 1024
+#define MAX_KEYS 16384
 #define COMPLETION_POLL 64
 #define FILLER_LINE_LEN 17
 #define POISON 0xA5A5A5A5u
