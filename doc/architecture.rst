@@ -138,6 +138,33 @@ stored value and the candidate value of the operation ahead are made
 before it, key equality with the operations ahead is computed early, and
 each bucket carries per-way live bits and a live count.
 
+The 32K entries are held as four tables of 1K buckets by 8 ways rather
+than the two tables of 4K buckets by 4 ways that the requirements name,
+because the latter cannot meet the collision target. ``make
+model-placement`` places one sequence of random keys at 85 % occupancy
+under churn in both geometries, each insert going to the emptier
+candidate. The table gives the share of inserts that found every
+candidate full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Geometry
+     - Inserts at 85 %
+     - Every candidate full
+   * - 4 tables of 1K buckets by 8 ways
+     - 1,000,000
+     - 176 (1.76 in 10,000)
+   * - 2 tables of 4K buckets by 4 ways
+     - 1,000,000
+     - 306,888 (3,069 in 10,000)
+
+On the RTL, ``make tb-churn`` fills the table to 85 % with lone SYNs and
+then runs 100,000 steps of an RST that removes a held connection and a
+SYN that creates a new one. 11 of the 100,000 SYNs fell back to the
+collision action (1.10 in 10,000), the same count as the model's over the
+same packets.
+
 Verdict and counters
 --------------------
 

@@ -21,6 +21,15 @@ Failing tests
    The statistics fix of the RTL covers both, and the test is expected
    to pass once it is merged.
 
+``ftab-unit``
+   The reference model now adds every entry that an operation removes to
+   REMOVE, up to 32 for one scanner step, as the specification asks. The
+   flow table still reports one removal per operation, so the sequences
+   ``bucket`` (REMOVE 11 expected, 6 seen) and ``expiry`` (18 expected, 5
+   seen) fail their statistics check. The test is expected to pass once
+   the statistics fix of the RTL, with the testbench counting the flow
+   table's per-cycle increment, is merged.
+
 Flows not yet available
 -----------------------
 
@@ -55,9 +64,9 @@ Missed or unmeasured targets
 
 The collision target (fewer than 1 in 1,000 inserts falling back at 85 %
 occupancy) is measured in the model at full scale (``make
-model-placement``). On the RTL, ``test-review_placement`` reaches 85 %
-occupancy and runs 800 host inserts there, far too few to measure the
-target itself.
+model-placement``) and on the RTL by ``make tb-churn`` (100,000 inserts
+at 85 %). ``tb-churn`` runs outside ``make test`` because it takes about
+460,000 cycles.
 
 Weaknesses
 ----------

@@ -45,10 +45,57 @@ Tests
        and the time base and sweep tracking of ``ard_age``
    * - ``smoke``, ``reset``, ``flows``, ``rules``, ``handshake``, ``rate``,
        ``commit``, ``overlay``, ``refuse``, ``flood``, ``ageing``
-     - Top-level tests against the reference model
+     - Top-level tests against the reference model. ``rate`` ends with
+       6,000 frames per port at line rate (two thirds of 64 bytes, then
+       mixed sizes) while flow inserts, queries, deletes and flushes,
+       counter reads and clears, shadow table writes, commits with and
+       without ARD_REVALIDATE and overlay writes run back to back
    * - ``review_*``
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
+   * - ``review_stats``
+     - Statistics events that meet in one cycle: log records of both
+       ports discarded in the same cycle while ``m_axis_log_tready`` is
+       held low, pair by pair and then in every cycle of a 30-cycle burst,
+       and REMOVE after one scanner step reclaims several expired entries
+       of one bucket index, after an insert into the way of an expired
+       entry and after a flush of several entries at one index
+
+Runs outside make test
+----------------------
+
+These runs measure targets of the requirements at counts too large for
+``make test``. Each is self-checking and fails when its target is missed.
+The results below are at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Make target
+     - What it runs
+     - Result
+   * - ``tb-rate-full``
+     - The ``rate`` test with 52,000 frames per port in its loaded part
+       (34,666 of 64 bytes, then 17,334 of mixed sizes), every forwarded
+       beat checked at entry + L and every packet against the model
+     - RATE_FULL_RESULT
+   * - ``tb-churn``
+     - 27,852 lone SYNs under an overlay create rule fill the flow table
+       to 85 %, then ``TB_CHURN_STEPS`` (100,000) steps each send an RST
+       that removes a held connection and a SYN that creates a new one.
+       The design's collisions are compared with the model's over the
+       same packets.
+     - 11 of 100,000 inserts at 85 % fell back (1.10 in 10,000, target
+       below 10), the same 11 in the model
+   * - ``model-placement``
+     - 1,000,000 random inserts at 85 % under churn in the model, then the
+       same keys placed in the chosen geometry and in two tables of 4K
+       buckets by 4 ways (emptier bucket)
+     - 1.76 in 10,000 for the chosen geometry, 3,069 in 10,000 for two
+       tables of 4K by 4
+
+``model-placement`` also runs in ``make test``.
 
 Running coverage
 ----------------
@@ -188,7 +235,7 @@ Features
      - ``cp_ovl_write_inflight``, ``cp_ovl_multi_match``, ``cp_ovl_wins``,
        ``cp_ovl_loses``, ``cp_ovl_default``, ``cp_reason_default``
    * - Hashes and placement in the emptiest candidate
-     - ``ftab``, ``flood``, ``review_fill``
+     - ``ftab``, ``flood``, ``review_fill``, ``tb-churn``
      - ``cp_ftab_all_full``, ``cp_ftab_insert_full``,
        ``cp_reason_collision``
    * - Read-modify-write with forwarding between operations
@@ -257,6 +304,9 @@ Features
    * - Interrupts
      - ``ovlctl``, ``refuse``
      - ``cp_irq_raised``
+   * - Statistics, events that meet in one cycle
+     - ``review_stats``, ``ovlctl``, ``slotvd``
+     - ``cp_log_overflow``
 
 The corner cases that the requirements name are covered as follows: a SYN
 on port 0 and its SYN+ACK on port 1 in adjacent slots by
