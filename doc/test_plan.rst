@@ -79,7 +79,10 @@ The results below are at seed 1.
      - The ``rate`` test with 52,000 frames per port in its loaded part
        (34,666 of 64 bytes, then 17,334 of mixed sizes), every forwarded
        beat checked at entry + L and every packet against the model
-     - RATE_FULL_RESULT
+     - Met: 52,000 frames per port in 503,461 cycles with 785 host
+       commands (78 or 79 of each kind), every forwarded first beat
+       exactly L after entry, no overrun, every verdict equal to the
+       model's
    * - ``tb-churn``
      - 27,852 lone SYNs under an overlay create rule fill the flow table
        to 85 %, then ``TB_CHURN_STEPS`` (100,000) steps each send an RST
