@@ -79,7 +79,7 @@ typedef struct port_frames {
 typedef struct load_state {
     port_frames mix[2][TB_PORTS];
     unsigned target[2];
-    unsigned phase;
+    unsigned phase[TB_PORTS];
     unsigned host_keys;
     unsigned ops;
     unsigned kinds[10];
@@ -99,27 +99,25 @@ static void add_frames(port_frames *pf, const tb_frame *frames,
     }
 }
 
-/* Queue frames until each port is busy LOAD_AHEAD cycles ahead; returns 0
- * once every frame of both mixes is queued */
+/* Queue frames until each port is busy LOAD_AHEAD cycles ahead, each
+ * port going from its 64-byte frames to its mixed sizes on its own;
+ * returns 0 once every frame of both ports is queued */
 static int top_up(load_state *load)
 {
     int busy = 0;
 
     for (int port = 0; port < TB_PORTS; port++) {
-        while (load->phase < 2 &&
+        while (load->phase[port] < 2 &&
                tb_port_next_start(port) - tb_now() < LOAD_AHEAD) {
-            port_frames *pf = &load->mix[load->phase][port];
+            unsigned phase = load->phase[port];
+            port_frames *pf = &load->mix[phase][port];
             const tb_frame *frame;
 
-            if (pf->sent >= load->target[load->phase]) {
-                if (load->mix[load->phase][1 - port].sent <
-                    load->target[load->phase]) {
-                    break;
-                }
-                load->phase++;
-                tb_info("load: %s frames queued, %u per port",
-                        load->phase == 1 ? "64-byte" : "mixed-size",
-                        load->target[load->phase - 1]);
+            if (pf->sent >= load->target[phase]) {
+                load->phase[port]++;
+                tb_info("load: port %d has queued its %u %s frames", port,
+                        load->target[phase],
+                        phase == 0 ? "64-byte" : "mixed-size");
                 continue;
             }
             frame = pf->frame[pf->next];
@@ -127,20 +125,18 @@ static int top_up(load_state *load)
             pf->sent++;
             tb_send(port, frame->data, frame->len, 0, NULL);
         }
-        busy |= load->phase < 2;
+        busy |= load->phase[port] < 2;
     }
     return busy;
 }
 
-/* Every port must still have frames queued after a host command, or the
- * command ran while the link stood idle */
+/* A port with frames left must still have frames queued after a host
+ * command, or the command ran while its link stood idle */
 static void check_queued(load_state *load, const char *what)
 {
-    if (load->phase >= 2) {
-        return;
-    }
     for (int port = 0; port < TB_PORTS; port++) {
-        if (tb_port_next_start(port) <= tb_now() + 1) {
+        if (load->phase[port] < 2 &&
+            tb_port_next_start(port) <= tb_now() + 1) {
             tb_fail("load: port %d ran out of queued frames during %s", port,
                     what);
         }
