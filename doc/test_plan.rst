@@ -79,7 +79,7 @@ The results below are at seed 1.
      - The ``rate`` test with 52,000 frames per port in its loaded part
        (34,666 of 64 bytes, then 17,334 of mixed sizes), every forwarded
        beat checked at entry + L and every packet against the model
-     - Met: 52,000 frames per port in 503,461 cycles with 785 host
+     - Met: 52,000 frames per port in 503,461 cycles with 784 host
        commands (78 or 79 of each kind), every forwarded first beat
        exactly L after entry, no overrun, every verdict equal to the
        model's
