@@ -17,9 +17,10 @@ Failing tests
    one to REMOVE instead of one per entry (5 entries gave 1, the model 5,
    both after expiry and after a flush). During a 30-cycle burst in which
    both ports discard a log record in every cycle, LOG_DROP falls short
-   by the cycles beyond the first 7 (83 counted, 106 records discarded).
-   The statistics fix of the RTL covers both, and the test is expected
-   to pass once it is merged.
+   by the cycles beyond the first 7 (83 counted, 106 records discarded),
+   and a clear of LOG_DROP accepted 2 cycles after both ports discarded a
+   record leaves it at 1, where 0 or 2 is expected. The statistics fix of
+   the RTL covers all three, and the test passes with it merged.
 
 ``ftab-unit``
    The reference model now adds every entry that an operation removes to

@@ -9,6 +9,9 @@
 #define SEND_LEAD 200
 #define LOG_STORE_RECORDS 16u
 #define BURST_CYCLES 30u
+#define CLEAR_FIRST_OFFSET (-8)
+#define CLEAR_OFFSETS 20u
+#define CLEAR_SETTLE 40
 
 #define FILL_FRAMES 12000u
 #define SCAN_ENTRIES_LEAST 4u
@@ -371,10 +374,92 @@ static void remove_at_one_index(void)
     ard_model_flow_trace(tb_model_raw(), NULL, NULL);
 }
 
+/* A clear of LOG_DROP written around a cycle in which both ports discard
+ * a record. Both discards fall on one side of the clear, so each reading
+ * is 0 or 2, and it turns from 2 to 0 once as the clear moves later. */
+static void clear_around_discards(void)
+{
+    review_capture pairs;
+    uint32_t addr = ARD_REG_STAT(ARD_STAT_LOG_DROP);
+    uint32_t reading[CLEAR_OFFSETS];
+    int64_t latency;
+    int64_t start;
+    unsigned turns = 0;
+
+    review_capture_read(&pairs, "review_stats.pcap");
+    tb_set_log_backpressure(100);
+    tb_bus_plain(1);
+
+    /* Fill both stores again */
+    start = tb_now() + SEND_LEAD;
+    for (unsigned i = 0; i < LOG_STORE_RECORDS + 2; i++) {
+        for (int port = 0; port < TB_PORTS; port++) {
+            tb_send_at(port, pairs.frames[2 * i + port].data,
+                       pairs.frames[2 * i + port].len, 0,
+                       start + (int64_t)i * PAIR_SPACING);
+        }
+    }
+    tb_wait_until(start + (LOG_STORE_RECORDS + 2) * PAIR_SPACING +
+                  TB_LATENCY + SEND_LEAD);
+
+    /* Measure the cycles from a write's start to its acceptance */
+    start = tb_now();
+    tb_reg_write(addr, 0);
+    latency = tb_last_accept() - start;
+    tb_info("clear of LOG_DROP: a write is accepted %lld cycles after it "
+            "starts",
+            (long long)latency);
+
+    for (unsigned k = 0; k < CLEAR_OFFSETS; k++) {
+        int offset = CLEAR_FIRST_OFFSET + (int)k;
+        const tb_frame *frames = &pairs.frames[2 * (LOG_STORE_RECORDS + 2 + k)];
+        int64_t entry = tb_now() + SEND_LEAD;
+        int64_t leave = entry + TB_LATENCY;
+
+        for (int port = 0; port < TB_PORTS; port++) {
+            tb_send_at(port, frames[port].data, frames[port].len, 0, entry);
+        }
+        tb_wait_until(leave + offset - latency);
+        tb_reg_write(addr, 0);
+        if (tb_last_accept() != leave + offset) {
+            tb_fail("clear accepted at cycle %lld, %lld wanted",
+                    (long long)tb_last_accept(), (long long)(leave + offset));
+        }
+        tb_wait(CLEAR_SETTLE);
+        reading[k] = review_stat(ARD_STAT_LOG_DROP);
+        tb_info("clear of LOG_DROP accepted %+d cycles from the discards: "
+                "reads %u",
+                offset, reading[k]);
+        if (reading[k] != 0 && reading[k] != 2) {
+            tb_fail("LOG_DROP reads %u after a clear %+d cycles from two "
+                    "discards in one cycle, 0 or 2 expected",
+                    reading[k], offset);
+        }
+        if (k > 0 && reading[k] != reading[k - 1]) {
+            turns++;
+        }
+    }
+    if (reading[0] != 2 || reading[CLEAR_OFFSETS - 1] != 0 || turns != 1) {
+        tb_fail("LOG_DROP after clears from %+d to %+d cycles does not turn "
+                "once from 2 to 0",
+                CLEAR_FIRST_OFFSET, CLEAR_FIRST_OFFSET + CLEAR_OFFSETS - 1);
+    }
+
+    /* Let the held records out */
+    tb_bus_plain(0);
+    tb_set_log_backpressure(0);
+    tb_drain();
+    review_capture_free(&pairs);
+}
+
 TB_TEST(review_stats)
 {
     review_start("statistics events in one cycle", 1200000);
     log_drops_in_one_cycle();
     remove_at_one_index();
     tb_check_stats();
+
+    /* Clears leave LOG_DROP apart from the records that never came, so
+     * this case runs after the statistics are compared */
+    clear_around_discards();
 }
