@@ -11,7 +11,25 @@ Each such entry starts with the test name, as it stands in
 Failing tests
 -------------
 
-No test is known to fail.
+``review_stats``
+   Two statistics count short on the current RTL. A scanner step that
+   reclaims several expired or flushed entries of one bucket index adds
+   one to REMOVE instead of one per entry (5 entries gave 1, the model 5,
+   both after expiry and after a flush). During a 30-cycle burst in which
+   both ports discard a log record in every cycle, LOG_DROP falls short
+   by the cycles beyond the first 7 (83 counted, 106 records discarded),
+   and a clear of LOG_DROP accepted 2 cycles after both ports discarded a
+   record leaves it at 1, where 0 or 2 is expected. The statistics fix of
+   the RTL covers all three, and the test passes with it merged.
+
+``ftab-unit``
+   The reference model now adds every entry that an operation removes to
+   REMOVE, up to 32 for one scanner step, as the specification asks. The
+   flow table still reports one removal per operation, so the sequences
+   ``bucket`` (REMOVE 11 expected, 6 seen) and ``expiry`` (18 expected, 5
+   seen) fail their statistics check. The test is expected to pass once
+   the statistics fix of the RTL, with the testbench counting the flow
+   table's per-cycle increment, is merged.
 
 Flows not yet available
 -----------------------
@@ -54,9 +72,9 @@ Missed or unmeasured targets
 
 The collision target (fewer than 1 in 1,000 inserts falling back at 85 %
 occupancy) is measured in the model at full scale (``make
-model-placement``). On the RTL, ``test-review_placement`` reaches 85 %
-occupancy and runs 800 host inserts there, far too few to measure the
-target itself.
+model-placement``) and on the RTL by ``make tb-churn`` (100,000 inserts
+at 85 %). ``tb-churn`` runs outside ``make test`` because it takes about
+460,000 cycles.
 
 Weaknesses
 ----------
@@ -107,3 +125,11 @@ Synthesis margins
    designers at the slow corner during development, outside any make
    target, and those figures are not claimed here. The parser's
    area-optimized build had only a few picoseconds of slack.
+
+Log store depth
+   With ``m_axis_log_tready`` held low from before the first drop,
+   ``review_stats`` sees each port deliver 17 records once the log is
+   released, where the specification says that a port holds up to 16.
+   The record waiting at the output appears to count beyond the store.
+   The test reports the count and checks LOG_DROP against the records
+   that never came, so it does not depend on the depth.
