@@ -79,11 +79,6 @@ Label RAM reads past the end
    The design never does so in operation, and a bound checker asserts
    the address range after the first edge.
 
-Flow-table file size
-   ``rtl/ard_ftab.v`` holds about 1,000 lines that are not blank or
-   comment, over the guideline of about 600 lines of logic, although
-   most of them are declarations and port maps.
-
 Checkers under random start values
    Verilator 5.052 fails an assertion of the form
    ``(a |-> b) and (c |-> d)`` under ``disable iff`` at the first edge

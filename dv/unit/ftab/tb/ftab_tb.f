@@ -10,6 +10,8 @@ rtl/ard_ftab_place.v
 rtl/ard_ftab_upd.v
 rtl/ard_ftab_merge.v
 rtl/ard_ftab_out.v
+rtl/ard_ftab_ctx.v
+rtl/ard_ftab_fwd.v
 rtl/ard_ftab.v
 rtl/sva/ard_fifo_chk.sv
 rtl/sva/ard_fifo_bind.sv

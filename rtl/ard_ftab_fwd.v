@@ -1,0 +1,533 @@
+// Flow table forwarding and candidate selection
+
+`include "ard_defs.vh"
+
+module ard_ftab_fwd #(
+    parameter WAYS       = `ARD_FT_WAYS,
+    parameter CNT_W      = 4,
+    parameter CONTEXT_W  = 259,
+    parameter RELATION_W = 34
+) (
+    input wire aclk,
+
+    // Buckets read from the RAMs
+    input wire [4*WAYS*`ARD_FE_W-1:0] ram_rd_data,
+
+    // Context, key and relations of each stage
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [           CONTEXT_W-1:0] ctx_f1,
+    input wire [           CONTEXT_W-1:0] ctx_f2,
+    input wire [           CONTEXT_W-1:0] ctx_f3,
+    input wire [           CONTEXT_W-1:0] ctx_f4,
+    input wire [           CONTEXT_W-1:0] ctx_u,
+    input wire [          RELATION_W-1:0] rel_f1,
+    input wire [          RELATION_W-1:0] rel_f2,
+    input wire [          RELATION_W-1:0] rel_f3,
+    input wire [          RELATION_W-1:0] rel_f4,
+    input wire [          RELATION_W-1:0] rel_u,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [        `ARD_CANON_W-1:0] canon_f2,
+    input wire [32*`ARD_NUM_TIMEOUTS-1:0] timeouts,
+
+    // Writes of the write-back stage and the one before
+    input wire [                 3:0] wb_wen,
+    input wire [4*WAYS*`ARD_FE_W-1:0] wb_image,
+    input wire [          4*WAYS-1:0] wb_way,
+    input wire                        wb_scan,
+    input wire                        wb_new_key,
+    input wire [                 1:0] wb_live_at,
+    input wire [       `ARD_FE_W-1:0] wb_entry,
+    input wire                        wb_updated,
+    input wire                        wb_created,
+    input wire                        wb_host,
+    input wire [                 1:0] wb_wr_scale,
+    input wire [                 3:0] wb2_wen,
+    input wire [4*WAYS*`ARD_FE_W-1:0] wb2_image,
+
+    // Update stage inputs
+    output reg [   4*WAYS*`ARD_FE_W-1:0] images_u,
+    output reg [             4*WAYS-1:0] key_equal_u,
+    output reg [             4*WAYS-1:0] live_u,
+    output reg [             4*WAYS-1:0] cand_u,
+    output reg [          `ARD_FE_W-1:0] cand_entry_u,
+    output reg [         `ARD_GEN_W-1:0] cand_gen_scanned_u,
+    output reg                           ahead_fmark_u,
+    output reg [            4*CNT_W-1:0] count_u,
+    output reg [            4*CNT_W-1:0] count_up_u,
+    output reg [            4*CNT_W-1:0] count_down_u,
+    output reg [                    1:0] check_1_u,
+    output reg [                    3:0] check_2_u,
+    output reg [                    1:0] check_3_u,
+    output reg [                    3:0] check_4_u,
+    output reg [                    3:0] win_grows_u,
+    output reg [                    1:0] end_grows_u,
+    output reg [                    3:0] maxend_grows_u,
+    output reg [                    1:0] fin_acked_u,
+    output reg [                    1:0] ack_is_s_end_u,
+    output reg [                    1:0] ack_is_r_end_u,
+    output reg [2*`ARD_NUM_TIMEOUTS-1:0] live_reg_u,
+    output reg [                    1:0] live_tmo_u,
+    output reg                           tmo_ge1_u,
+    output reg                           tmo_ge2_u,
+    output reg [               2*32-1:0] wins_u,
+    output reg [               2*32-1:0] wins_min1_u,
+    output reg [               2*32-1:0] end_limit_u,
+    output reg [               2*32-1:0] ack_limit_u
+);
+
+  `include "ard_ftab_fields.vh"
+
+  localparam FE_W = `ARD_FE_W;
+  localparam BK_W = WAYS * FE_W;
+  localparam IMG_W = 4 * BK_W;
+  localparam SLOTS = 4 * WAYS;
+  localparam NT = `ARD_NUM_TIMEOUTS;
+  localparam RULE_W = `ARD_RULE_W;
+
+  integer table_index;
+  integer slot;
+
+  // Take the two writes the read missed. A write leaves one cycle after the update stage
+  // and the RAM returns old data on a same-cycle write, so two are still in flight here.
+  reg [IMG_W-1:0] images_f1;
+  reg [IMG_W-1:0] images_f2;
+
+  always @* begin
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      if (wb_wen[table_index] && rel_f1[R_IDX5+table_index]) begin
+        images_f1[table_index*BK_W+:BK_W] = wb_image[table_index*BK_W+:BK_W];
+      end else if (wb2_wen[table_index] && rel_f1[R_IDX6+table_index]) begin
+        images_f1[table_index*BK_W+:BK_W] = wb2_image[table_index*BK_W+:BK_W];
+      end else begin
+        images_f1[table_index*BK_W+:BK_W] = ram_rd_data[table_index*BK_W+:BK_W];
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    images_f2 <= images_f1;
+  end
+
+  // Valid bits of the last written images
+  reg [SLOTS-1:0] wb_valid;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      wb_valid[slot] = wb_image[slot*FE_W+`ARD_FE_VALID_LSB];
+    end
+  end
+
+  // Flag every way, then correct the flags for the write four ahead
+  reg  [IMG_W-1:0] images_f2_fwd;
+  reg  [IMG_W-1:0] images_f3;
+  wire [SLOTS-1:0] key_equal_f2;
+  wire [SLOTS-1:0] live_f2;
+  wire [SLOTS-1:0] live_ahead_f2;
+  wire [SLOTS-1:0] key_equal_f2_fix;
+  wire [SLOTS-1:0] live_f2_fix;
+  wire [SLOTS-1:0] live_ahead_f2_fix;
+  reg  [SLOTS-1:0] key_equal_f3;
+  reg  [SLOTS-1:0] live_f3;
+  reg  [SLOTS-1:0] live_ahead_f3;
+
+  always @* begin
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      if (wb_wen[table_index] && rel_f2[R_IDX4+table_index]) begin
+        images_f2_fwd[table_index*BK_W+:BK_W] = wb_image[table_index*BK_W+:BK_W];
+      end else begin
+        images_f2_fwd[table_index*BK_W+:BK_W] = images_f2[table_index*BK_W+:BK_W];
+      end
+    end
+  end
+
+  ard_ftab_look #(
+      .WAYS(WAYS)
+  ) u_look (
+      .images    (images_f2),
+      .canon     (canon_f2),
+      .now       (ctx_f2[C_NOW+:32]),
+      .now_ahead (ctx_f2[C_NOW+:32] - {31'd0, rel_f2[R_LATE1]}),
+      .frule     (ctx_f2[C_FRULE+:RULE_W]),
+      .fmark     (ctx_f2[C_FMARK]),
+      .key_equal (key_equal_f2),
+      .live      (live_f2),
+      .live_ahead(live_ahead_f2)
+  );
+
+  ard_ftab_fix #(
+      .WAYS(WAYS)
+  ) u_fix_f2 (
+      .key_equal_in  (key_equal_f2),
+      .live_in       (live_f2),
+      .live_ahead_in (live_ahead_f2),
+      .same_bucket   (wb_wen & rel_f2[R_IDX4+:4]),
+      .wr_way        (wb_way),
+      .wr_scan       (wb_scan),
+      .wr_new_key    (wb_new_key),
+      .wr_live_at    (wb_live_at),
+      .wr_rule       (wb_entry[`ARD_FE_RULE_LSB+:RULE_W]),
+      .wr_fmark      (wb_entry[`ARD_FE_FMARK_LSB]),
+      .wr_valid      (wb_valid),
+      .key_same      (rel_f2[R_CEQ4]),
+      .late          (rel_f2[R_LATE4]),
+      .late_ahead    (rel_f2[R_LATE4] && !rel_f2[R_LATE1]),
+      .frule         (ctx_f2[C_FRULE+:RULE_W]),
+      .fmark         (ctx_f2[C_FMARK]),
+      .key_equal_out (key_equal_f2_fix),
+      .live_out      (live_f2_fix),
+      .live_ahead_out(live_ahead_f2_fix)
+  );
+
+  always @(posedge aclk) begin
+    images_f3     <= images_f2_fwd;
+    key_equal_f3  <= key_equal_f2_fix;
+    live_f3       <= live_f2_fix;
+    live_ahead_f3 <= live_ahead_f2_fix;
+  end
+
+  // Take the write three ahead and find the candidate entry
+  reg  [IMG_W-1:0] images_f3_fwd;
+  wire [SLOTS-1:0] key_equal_f3_fix;
+  wire [SLOTS-1:0] live_f3_fix;
+  wire [SLOTS-1:0] live_ahead_f3_fix;
+  wire [SLOTS-1:0] cand_f3;
+  wire [ FE_W-1:0] cand_entry_f3;
+  wire [ 3*32-1:0] wins_f3;
+  wire [ 3*32-1:0] wins_min1_f3;
+  wire [ 3*32-1:0] end_limit_f3;
+  wire [ 3*32-1:0] ack_limit_f3;
+  wire [      3:0] scale_two_ahead;
+  wire [      3:0] scale_one_ahead;
+
+  always @* begin
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      if (wb_wen[table_index] && rel_f3[R_IDX3+table_index]) begin
+        images_f3_fwd[table_index*BK_W+:BK_W] = wb_image[table_index*BK_W+:BK_W];
+      end else begin
+        images_f3_fwd[table_index*BK_W+:BK_W] = images_f3[table_index*BK_W+:BK_W];
+      end
+    end
+  end
+
+  ard_ftab_fix #(
+      .WAYS(WAYS)
+  ) u_fix_f3 (
+      .key_equal_in  (key_equal_f3),
+      .live_in       (live_f3),
+      .live_ahead_in (live_ahead_f3),
+      .same_bucket   (wb_wen & rel_f3[R_IDX3+:4]),
+      .wr_way        (wb_way),
+      .wr_scan       (wb_scan),
+      .wr_new_key    (wb_new_key),
+      .wr_live_at    (wb_live_at),
+      .wr_rule       (wb_entry[`ARD_FE_RULE_LSB+:RULE_W]),
+      .wr_fmark      (wb_entry[`ARD_FE_FMARK_LSB]),
+      .wr_valid      (wb_valid),
+      .key_same      (rel_f3[R_CEQ3]),
+      .late          (rel_f3[R_LATE3]),
+      .late_ahead    (rel_f3[R_LATE3] && !rel_f3[R_LATE1]),
+      .frule         (ctx_f3[C_FRULE+:RULE_W]),
+      .fmark         (ctx_f3[C_FMARK]),
+      .key_equal_out (key_equal_f3_fix),
+      .live_out      (live_f3_fix),
+      .live_ahead_out(live_ahead_f3_fix)
+  );
+
+  // Scales that the operations two and one ahead would leave on this side
+  assign scale_two_ahead = ctx_u[C_INS] ? 4'd14 : (rel_f3[R_SIDE2] ? ctx_u[C_SC+:4] : 4'd0);
+  assign scale_one_ahead = ctx_f4[C_INS] ? 4'd14 : (rel_f3[R_SIDE1] ? ctx_f4[C_SC+:4] : 4'd0);
+
+  ard_ftab_cand #(
+      .WAYS(WAYS)
+  ) u_cand (
+      .images         (images_f3_fwd),
+      .key_equal      (key_equal_f3_fix),
+      .live_ahead     (live_ahead_f3_fix),
+      .side           (ctx_f3[C_DIR]),
+      .syn            (ctx_f3[C_SYN]),
+      .win            (ctx_f3[C_WIN+:16]),
+      .seq_end        (ctx_f3[C_END+:32]),
+      .ack_no         (ctx_f3[C_ACKNO+:32]),
+      .scale_two_ahead(scale_two_ahead),
+      .scale_one_ahead(scale_one_ahead),
+      .cand           (cand_f3),
+      .cand_entry     (cand_entry_f3),
+      .wins           (wins_f3),
+      .wins_min1      (wins_min1_f3),
+      .end_limit      (end_limit_f3),
+      .ack_limit      (ack_limit_f3)
+  );
+
+  reg [IMG_W-1:0] images_f4;
+  reg [SLOTS-1:0] key_equal_f4;
+  reg [SLOTS-1:0] live_f4;
+  reg [SLOTS-1:0] live_ahead_f4;
+  reg [SLOTS-1:0] cand_f4;
+  reg [ FE_W-1:0] cand_entry_f4;
+  reg [ 3*32-1:0] wins_f4;
+  reg [ 3*32-1:0] wins_min1_f4;
+  reg [ 3*32-1:0] end_limit_f4;
+  reg [ 3*32-1:0] ack_limit_f4;
+
+  always @(posedge aclk) begin
+    images_f4     <= images_f3_fwd;
+    key_equal_f4  <= key_equal_f3_fix;
+    live_f4       <= live_f3_fix;
+    live_ahead_f4 <= live_ahead_f3_fix;
+    cand_f4       <= cand_f3;
+    cand_entry_f4 <= cand_entry_f3;
+    wins_f4       <= wins_f3;
+    wins_min1_f4  <= wins_min1_f3;
+    end_limit_f4  <= end_limit_f3;
+    ack_limit_f4  <= ack_limit_f3;
+  end
+
+  // Take the write two ahead and precompute every check
+  reg  [IMG_W-1:0] images_f4_fwd;
+  wire [SLOTS-1:0] key_equal_f4_fix;
+  wire [SLOTS-1:0] live_f4_fix;
+  wire [SLOTS-1:0] live_ahead_f4_fix;
+  wire [      3:0] same_bucket_f4;
+  wire             two_ahead_wrote;
+  wire             two_ahead_scale;
+  wire             two_ahead_scanned;
+  reg  [ FE_W-1:0] cand_entry_f4_fix;
+  reg  [      2:0] scanned_bits;
+  reg  [      3:0] cand_table_f4;
+
+  assign same_bucket_f4 = wb_wen & rel_f4[R_IDX2+:4];
+
+  always @* begin
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      if (same_bucket_f4[table_index]) begin
+        images_f4_fwd[table_index*BK_W+:BK_W] = wb_image[table_index*BK_W+:BK_W];
+      end else begin
+        images_f4_fwd[table_index*BK_W+:BK_W] = images_f4[table_index*BK_W+:BK_W];
+      end
+    end
+  end
+
+  ard_ftab_fix #(
+      .WAYS(WAYS)
+  ) u_fix_f4 (
+      .key_equal_in  (key_equal_f4),
+      .live_in       (live_f4),
+      .live_ahead_in (live_ahead_f4),
+      .same_bucket   (same_bucket_f4),
+      .wr_way        (wb_way),
+      .wr_scan       (wb_scan),
+      .wr_new_key    (wb_new_key),
+      .wr_live_at    (wb_live_at),
+      .wr_rule       (wb_entry[`ARD_FE_RULE_LSB+:RULE_W]),
+      .wr_fmark      (wb_entry[`ARD_FE_FMARK_LSB]),
+      .wr_valid      (wb_valid),
+      .key_same      (rel_f4[R_CEQ2]),
+      .late          (rel_f4[R_LATE2]),
+      .late_ahead    (rel_f4[R_LATE2] && !rel_f4[R_LATE1]),
+      .frule         (ctx_f4[C_FRULE+:RULE_W]),
+      .fmark         (ctx_f4[C_FMARK]),
+      .key_equal_out (key_equal_f4_fix),
+      .live_out      (live_f4_fix),
+      .live_ahead_out(live_ahead_f4_fix)
+  );
+
+  // Candidate entry as the write two ahead left it
+  assign two_ahead_wrote = rel_f4[R_CEQ2] && (wb_updated || wb_created || wb_host);
+  assign two_ahead_scale = rel_f4[R_CEQ2] && (wb_created || wb_host ||
+      (wb_updated && wb_wr_scale[ctx_f4[C_DIR]]));
+  assign two_ahead_scanned = wb_scan && |(same_bucket_f4 & cand_table_f4);
+
+  always @* begin
+    scanned_bits = 3'd0;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (cand_f4[slot]) begin
+        scanned_bits = scanned_bits | {
+          wb_image[slot*FE_W+`ARD_FE_GEN_LSB+:`ARD_GEN_W], wb_image[slot*FE_W+`ARD_FE_FMARK_LSB]
+        };
+      end
+    end
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      cand_table_f4[table_index] = |cand_f4[table_index*WAYS+:WAYS];
+    end
+    cand_entry_f4_fix = cand_entry_f4;
+    if (two_ahead_wrote) begin
+      cand_entry_f4_fix = wb_entry;
+    end else if (two_ahead_scanned) begin
+      cand_entry_f4_fix[`ARD_FE_GEN_LSB+:`ARD_GEN_W] = scanned_bits[2:1];
+      cand_entry_f4_fix[`ARD_FE_FMARK_LSB] = scanned_bits[0];
+    end
+  end
+
+  // Own values for the stored scale and for the scale one ahead
+  wire [2*32-1:0] wins_f4_sel;
+  wire [2*32-1:0] wins_min1_f4_sel;
+  wire [2*32-1:0] end_limit_f4_sel;
+  wire [2*32-1:0] ack_limit_f4_sel;
+
+  assign wins_f4_sel = {wins_f4[64+:32], two_ahead_scale ? wins_f4[32+:32] : wins_f4[0+:32]};
+  assign wins_min1_f4_sel = {
+    wins_min1_f4[64+:32], two_ahead_scale ? wins_min1_f4[32+:32] : wins_min1_f4[0+:32]
+  };
+  assign end_limit_f4_sel = {
+    end_limit_f4[64+:32], two_ahead_scale ? end_limit_f4[32+:32] : end_limit_f4[0+:32]
+  };
+  assign ack_limit_f4_sel = {
+    ack_limit_f4[64+:32], two_ahead_scale ? ack_limit_f4[32+:32] : ack_limit_f4[0+:32]
+  };
+
+  // Values the operation one ahead may write, with its scale settled by the write before it
+  wire        one_ahead_scale;
+  wire [31:0] one_ahead_wins_min1;
+  wire [31:0] one_ahead_end_limit;
+  wire [31:0] one_ahead_ack_limit;
+
+  assign one_ahead_scale = rel_u[R_CEQ1] && (wb_created || wb_host ||
+      (wb_updated && wb_wr_scale[ctx_u[C_DIR]]));
+  assign one_ahead_wins_min1 = one_ahead_scale ? wins_min1_u[32+:32] : wins_min1_u[0+:32];
+  assign one_ahead_end_limit = one_ahead_scale ? end_limit_u[32+:32] : end_limit_u[0+:32];
+  assign one_ahead_ack_limit = one_ahead_scale ? ack_limit_u[32+:32] : ack_limit_u[0+:32];
+
+  // Window and age checks on the records of this side and the other
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`ARD_WR_W-1:0] rec_0_f4;
+  wire [`ARD_WR_W-1:0] rec_1_f4;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [         31:0] end_s_f4;
+  wire [         31:0] maxend_s_f4;
+  wire [         31:0] maxwin_s_f4;
+  wire [         31:0] end_r_f4;
+  wire [         31:0] maxend_r_f4;
+  wire [         31:0] maxwin_r_f4;
+  wire [         31:0] finend_r_f4;
+
+  assign rec_0_f4 = cand_entry_f4_fix[`ARD_FE_WR0_LSB+:`ARD_WR_W];
+  assign rec_1_f4 = cand_entry_f4_fix[`ARD_FE_WR1_LSB+:`ARD_WR_W];
+  assign end_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_END_LSB+:32] : rec_0_f4[`ARD_WR_END_LSB+:32];
+  assign maxend_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_MAXEND_LSB+:32] :
+      rec_0_f4[`ARD_WR_MAXEND_LSB+:32];
+  assign maxwin_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_MAXWIN_LSB+:32] :
+      rec_0_f4[`ARD_WR_MAXWIN_LSB+:32];
+  assign end_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_END_LSB+:32] : rec_1_f4[`ARD_WR_END_LSB+:32];
+  assign maxend_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_MAXEND_LSB+:32] :
+      rec_1_f4[`ARD_WR_MAXEND_LSB+:32];
+  assign maxwin_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_MAXWIN_LSB+:32] :
+      rec_1_f4[`ARD_WR_MAXWIN_LSB+:32];
+  assign finend_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_FINEND_LSB+:32] :
+      rec_1_f4[`ARD_WR_FINEND_LSB+:32];
+
+  wire [     1:0] check_1_f4;
+  wire [     3:0] check_2_f4;
+  wire [     1:0] check_3_f4;
+  wire [     3:0] check_4_f4;
+  wire [     3:0] win_grows_f4;
+  wire [     1:0] end_grows_f4;
+  wire [     3:0] maxend_grows_f4;
+  wire [     1:0] fin_acked_f4;
+  wire [     1:0] ack_is_s_end_f4;
+  wire [     1:0] ack_is_r_end_f4;
+  wire [2*NT-1:0] live_reg_f4;
+  wire [     1:0] live_tmo_f4;
+  wire            tmo_ge1_f4;
+  wire            tmo_ge2_f4;
+
+  ard_ftab_cmp u_cmp (
+      .stored_end_s    (end_s_f4),
+      .stored_maxend_s (maxend_s_f4),
+      .stored_maxwin_s (maxwin_s_f4),
+      .stored_end_r    (end_r_f4),
+      .stored_maxend_r (maxend_r_f4),
+      .stored_maxwin_r (maxwin_r_f4),
+      .stored_finend_r (finend_r_f4),
+      .stored_seen     (cand_entry_f4_fix[`ARD_FE_SEEN_LSB+:32]),
+      .stored_tmo      (cand_entry_f4_fix[`ARD_FE_TMO_LSB+:32]),
+      .seq_no          (ctx_f4[C_SEQ+:32]),
+      .ack_no          (ctx_f4[C_ACKNO+:32]),
+      .seq_end         (ctx_f4[C_END+:32]),
+      .wins_stored     (wins_f4_sel[0+:32]),
+      .wins_ahead      (wins_f4_sel[32+:32]),
+      .ack_limit_stored(ack_limit_f4_sel[0+:32]),
+      .ack_limit_ahead (ack_limit_f4_sel[32+:32]),
+      .ahead_same_side (rel_f4[R_SIDE1]),
+      .ahead_host      (ctx_u[C_INS]),
+      .ahead_end       (ctx_u[C_END+:32]),
+      .ahead_wins_min1 (one_ahead_wins_min1),
+      .ahead_end_limit (one_ahead_end_limit),
+      .ahead_ack_limit (one_ahead_ack_limit),
+      .now             (ctx_f4[C_NOW+:32]),
+      .timeouts        (timeouts),
+      .check_1         (check_1_f4),
+      .check_2         (check_2_f4),
+      .check_3         (check_3_f4),
+      .check_4         (check_4_f4),
+      .win_grows       (win_grows_f4),
+      .end_grows       (end_grows_f4),
+      .maxend_grows    (maxend_grows_f4),
+      .fin_acked       (fin_acked_f4),
+      .ack_is_s_end    (ack_is_s_end_f4),
+      .ack_is_r_end    (ack_is_r_end_f4),
+      .live_reg        (live_reg_f4),
+      .live_tmo        (live_tmo_f4),
+      .tmo_ge1         (tmo_ge1_f4),
+      .tmo_ge2         (tmo_ge2_f4)
+  );
+
+  // Live counts of each table and the neighbours the write ahead may need
+  reg [4*CNT_W-1:0] count_f4;
+  reg [4*CNT_W-1:0] count_up_f4;
+  reg [4*CNT_W-1:0] count_down_f4;
+  reg [CNT_W-1:0] table_count;
+
+  integer way;
+
+  always @* begin
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      table_count = {CNT_W{1'b0}};
+      for (way = 0; way < WAYS; way = way + 1) begin
+        table_count = table_count + {{(CNT_W - 1) {1'b0}}, live_f4_fix[table_index*WAYS+way]};
+      end
+      count_f4[table_index*CNT_W+:CNT_W] = table_count;
+      count_up_f4[table_index*CNT_W+:CNT_W] = table_count + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      count_down_f4[table_index*CNT_W+:CNT_W] = table_count - {{(CNT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // Generation the scanner one ahead would leave on the candidate
+  wire [`ARD_GEN_W-1:0] ahead_gen;
+  wire [`ARD_GEN_W-1:0] cand_gen_scanned_f4;
+
+  assign ahead_gen = ctx_u[C_GEN+:`ARD_GEN_W];
+  assign cand_gen_scanned_f4 = cand_entry_f4_fix[`ARD_FE_GEN_LSB+:`ARD_GEN_W] != ahead_gen ?
+      ahead_gen - {{(`ARD_GEN_W - 1) {1'b0}}, 1'b1} :
+      cand_entry_f4_fix[`ARD_FE_GEN_LSB+:`ARD_GEN_W];
+
+  always @(posedge aclk) begin
+    images_u           <= images_f4_fwd;
+    key_equal_u        <= key_equal_f4_fix;
+    live_u             <= live_f4_fix;
+    cand_u             <= key_equal_f4_fix & live_ahead_f4_fix;
+    cand_entry_u       <= cand_entry_f4_fix;
+    cand_gen_scanned_u <= cand_gen_scanned_f4;
+    ahead_fmark_u      <= ctx_u[C_FMARK];
+    count_u            <= count_f4;
+    count_up_u         <= count_up_f4;
+    count_down_u       <= count_down_f4;
+    check_1_u          <= check_1_f4;
+    check_2_u          <= check_2_f4;
+    check_3_u          <= check_3_f4;
+    check_4_u          <= check_4_f4;
+    win_grows_u        <= win_grows_f4;
+    end_grows_u        <= end_grows_f4;
+    maxend_grows_u     <= maxend_grows_f4;
+    fin_acked_u        <= fin_acked_f4;
+    ack_is_s_end_u     <= ack_is_s_end_f4;
+    ack_is_r_end_u     <= ack_is_r_end_f4;
+    live_reg_u         <= live_reg_f4;
+    live_tmo_u         <= live_tmo_f4;
+    tmo_ge1_u          <= tmo_ge1_f4;
+    tmo_ge2_u          <= tmo_ge2_f4;
+    wins_u             <= wins_f4_sel;
+    wins_min1_u        <= wins_min1_f4_sel;
+    end_limit_u        <= end_limit_f4_sel;
+    ack_limit_u        <= ack_limit_f4_sel;
+  end
+endmodule
