@@ -142,18 +142,24 @@ module ard_ftab #(
   reg  [           3:0] wb2_wen;
   reg  [     IMG_W-1:0] wb2_image;
 
+  // Give the merge its own copies of the written way and entry, because their fan-out over
+  // every way of the image would otherwise slow the copies that the update loop reads
+  reg  [     SLOTS-1:0] merge_way_reg;
+  reg  [      FE_W-1:0] merge_entry_reg;
+
   ard_ftab_merge #(
       .WAYS(WAYS)
   ) u_merge (
       .base      (wb_base),
-      .way       (wb_way),
-      .entry     (wb_entry),
+      .way       (merge_way_reg),
+      .entry     (merge_entry_reg),
       .scan      (wb_scan),
       .scan_live (wb_scan_live),
       .scan_fmark(wb_scan_fmark),
       .scan_gen  (wb_scan_gen),
       .image     (wb_image)
   );
+
   ard_ftab_ctx #(
       .BUCKETS   (BUCKETS),
       .CONTEXT_W (CTX_W),
@@ -267,7 +273,7 @@ module ard_ftab #(
       .rel_f4            (rel_f4),
       .rel_u             (rel_u),
       .canon_f2          (canon_f2),
-      .timeouts          (timeouts_reg),
+      .timeouts_next     (timeouts),
       .wb_wen            (wb_wen),
       .wb_image          (wb_image),
       .wb_way            (wb_way),
@@ -482,44 +488,47 @@ module ard_ftab #(
 
   // Write-back registers
   always @(posedge aclk) begin
-    wb_index      <= index_u;
-    wb_base       <= upd_base;
-    wb_scan_live  <= upd_scan_live;
-    wb_scan_fmark <= ctx_u[C_FMARK];
-    wb_scan_gen   <= ctx_u[C_GEN+:`ARD_GEN_W];
-    wb_new_key    <= upd_new_key;
-    wb_entry      <= upd_entry;
-    wb_wr_end     <= upd_wr_end;
-    wb_wr_maxend  <= upd_wr_maxend;
-    wb_wr_maxwin  <= upd_wr_maxwin;
-    wb_wr_scale   <= upd_wr_scale;
-    wb_wr_finend  <= upd_wr_finend;
-    wb_live_at    <= upd_live_at;
-    wb_seen_fresh <= upd_seen_fresh;
-    wb_tmo_set    <= upd_tmo_set;
-    wb_tmo_state  <= upd_tmo_state;
-    wb_tmo_ge1    <= upd_tmo_ge1;
-    wb_tmo_ge2    <= upd_tmo_ge2;
-    wb2_image     <= wb_image;
+    wb_index        <= index_u;
+    wb_base         <= upd_base;
+    wb_scan_live    <= upd_scan_live;
+    wb_scan_fmark   <= ctx_u[C_FMARK];
+    wb_scan_gen     <= ctx_u[C_GEN+:`ARD_GEN_W];
+    wb_new_key      <= upd_new_key;
+    wb_entry        <= upd_entry;
+    merge_entry_reg <= upd_entry;
+    wb_wr_end       <= upd_wr_end;
+    wb_wr_maxend    <= upd_wr_maxend;
+    wb_wr_maxwin    <= upd_wr_maxwin;
+    wb_wr_scale     <= upd_wr_scale;
+    wb_wr_finend    <= upd_wr_finend;
+    wb_live_at      <= upd_live_at;
+    wb_seen_fresh   <= upd_seen_fresh;
+    wb_tmo_set      <= upd_tmo_set;
+    wb_tmo_state    <= upd_tmo_state;
+    wb_tmo_ge1      <= upd_tmo_ge1;
+    wb_tmo_ge2      <= upd_tmo_ge2;
+    wb2_image       <= wb_image;
   end
 
   always @(posedge aclk) begin
     if (!aresetn) begin
-      wb_wen     <= 4'd0;
-      wb_way     <= {SLOTS{1'b0}};
-      wb_scan    <= 1'b0;
-      wb_updated <= 1'b0;
-      wb_created <= 1'b0;
-      wb_host    <= 1'b0;
-      wb2_wen    <= 4'd0;
+      wb_wen        <= 4'd0;
+      wb_way        <= {SLOTS{1'b0}};
+      merge_way_reg <= {SLOTS{1'b0}};
+      wb_scan       <= 1'b0;
+      wb_updated    <= 1'b0;
+      wb_created    <= 1'b0;
+      wb_host       <= 1'b0;
+      wb2_wen       <= 4'd0;
     end else begin
-      wb_wen     <= upd_wen;
-      wb_way     <= upd_way;
-      wb_scan    <= upd_scan;
-      wb_updated <= upd_updated;
-      wb_created <= upd_created;
-      wb_host    <= upd_host;
-      wb2_wen    <= wb_wen;
+      wb_wen        <= upd_wen;
+      wb_way        <= upd_way;
+      merge_way_reg <= upd_way;
+      wb_scan       <= upd_scan;
+      wb_updated    <= upd_updated;
+      wb_created    <= upd_created;
+      wb_host       <= upd_host;
+      wb2_wen       <= wb_wen;
     end
   end
 

@@ -5,11 +5,13 @@
 module ard_ftab_cand #(
     parameter WAYS = `ARD_FT_WAYS
 ) (
+    input wire aclk,
+
     input wire [4*WAYS*`ARD_FE_W-1:0] images,
     input wire [          4*WAYS-1:0] key_equal,
     input wire [          4*WAYS-1:0] live_ahead,
 
-    // Own packet
+    // Own packet, with its window and sums one stage earlier
     input wire        side,
     input wire        syn,
     input wire [15:0] win,
@@ -52,13 +54,34 @@ module ard_ftab_cand #(
     end
   end
 
-  // Sums for every scale, so that the stored scale only steers a mux
+  // Form the sums for every scale a stage ahead, so that the stored scale only steers a mux
+  reg [15:0] win_reg;
+  reg [31:0] shifted[0:15];
+  reg [31:0] shifted_min1[0:15];
+  reg [31:0] scaled_end_reg[0:15];
+  reg [31:0] scaled_ack_reg[0:15];
+
   always @* begin
     for (shift = 0; shift < 16; shift = shift + 1) begin
       scaled[shift] = {16'd0, win} << shift;
-      scaled_min1[shift] = win == 16'd0 ? 32'd1 : scaled[shift];
+      scaled_min1[shift] = scaled[shift] | {31'd0, win == 16'd0};
       scaled_end[shift] = seq_end + scaled_min1[shift];
       scaled_ack[shift] = ack_no + scaled[shift];
+    end
+  end
+
+  always @(posedge aclk) begin
+    win_reg <= win;
+    for (shift = 0; shift < 16; shift = shift + 1) begin
+      scaled_end_reg[shift] <= scaled_end[shift];
+      scaled_ack_reg[shift] <= scaled_ack[shift];
+    end
+  end
+
+  always @* begin
+    for (shift = 0; shift < 16; shift = shift + 1) begin
+      shifted[shift] = {16'd0, win_reg} << shift;
+      shifted_min1[shift] = win_reg == 16'd0 ? 32'd1 : shifted[shift];
     end
   end
 
@@ -75,10 +98,10 @@ module ard_ftab_cand #(
       if (syn) begin
         scale[variant] = 4'd0;
       end
-      wins[variant*32+:32] = scaled[scale[variant]];
-      wins_min1[variant*32+:32] = scaled_min1[scale[variant]];
-      end_limit[variant*32+:32] = scaled_end[scale[variant]];
-      ack_limit[variant*32+:32] = scaled_ack[scale[variant]];
+      wins[variant*32+:32] = shifted[scale[variant]];
+      wins_min1[variant*32+:32] = shifted_min1[scale[variant]];
+      end_limit[variant*32+:32] = scaled_end_reg[scale[variant]];
+      ack_limit[variant*32+:32] = scaled_ack_reg[scale[variant]];
     end
   end
 

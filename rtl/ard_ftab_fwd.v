@@ -27,7 +27,8 @@ module ard_ftab_fwd #(
     input wire [          RELATION_W-1:0] rel_u,
     // verilator lint_on UNUSEDSIGNAL
     input wire [        `ARD_CANON_W-1:0] canon_f2,
-    input wire [32*`ARD_NUM_TIMEOUTS-1:0] timeouts,
+    // Value the timeout registers take at the next edge
+    input wire [32*`ARD_NUM_TIMEOUTS-1:0] timeouts_next,
 
     // Writes of the write-back stage and the one before
     input wire [                 3:0] wb_wen,
@@ -104,8 +105,26 @@ module ard_ftab_fwd #(
     end
   end
 
+  // Age every way a stage ahead of its compare, now and as the operation ahead saw it. The
+  // carry in takes the one microsecond off, so no decrement sits before the subtraction.
+  reg [SLOTS*32-1:0] age_f1;
+  reg [SLOTS*32-1:0] age_ahead_f1;
+  reg [SLOTS*32-1:0] age_f2;
+  reg [SLOTS*32-1:0] age_ahead_f2;
+  reg [        31:0] seen_f1;
+
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      seen_f1 = images_f1[slot*FE_W+`ARD_FE_SEEN_LSB+:32];
+      age_f1[slot*32+:32] = ctx_f1[C_NOW+:32] - seen_f1;
+      age_ahead_f1[slot*32+:32] = ctx_f1[C_NOW+:32] + ~seen_f1 + {31'd0, !rel_f1[R_LATE1]};
+    end
+  end
+
   always @(posedge aclk) begin
-    images_f2 <= images_f1;
+    images_f2    <= images_f1;
+    age_f2       <= age_f1;
+    age_ahead_f2 <= age_ahead_f1;
   end
 
   // Valid bits of the last written images
@@ -145,8 +164,8 @@ module ard_ftab_fwd #(
   ) u_look (
       .images    (images_f2),
       .canon     (canon_f2),
-      .now       (ctx_f2[C_NOW+:32]),
-      .now_ahead (ctx_f2[C_NOW+:32] - {31'd0, rel_f2[R_LATE1]}),
+      .age       (age_f2),
+      .age_ahead (age_ahead_f2),
       .frule     (ctx_f2[C_FRULE+:RULE_W]),
       .fmark     (ctx_f2[C_FMARK]),
       .key_equal (key_equal_f2),
@@ -240,14 +259,15 @@ module ard_ftab_fwd #(
   ard_ftab_cand #(
       .WAYS(WAYS)
   ) u_cand (
+      .aclk           (aclk),
       .images         (images_f3_fwd),
       .key_equal      (key_equal_f3_fix),
       .live_ahead     (live_ahead_f3_fix),
       .side           (ctx_f3[C_DIR]),
       .syn            (ctx_f3[C_SYN]),
-      .win            (ctx_f3[C_WIN+:16]),
-      .seq_end        (ctx_f3[C_END+:32]),
-      .ack_no         (ctx_f3[C_ACKNO+:32]),
+      .win            (ctx_f2[C_WIN+:16]),
+      .seq_end        (ctx_f2[C_END+:32]),
+      .ack_no         (ctx_f2[C_ACKNO+:32]),
       .scale_two_ahead(scale_two_ahead),
       .scale_one_ahead(scale_one_ahead),
       .cand           (cand_f3),
@@ -257,6 +277,37 @@ module ard_ftab_fwd #(
       .end_limit      (end_limit_f3),
       .ack_limit      (ack_limit_f3)
   );
+
+  // Subtract the time and the next microsecond from every timeout register in two 17-bit
+  // halves. The upper half is formed for both borrows and picked by the lower one, which
+  // keeps the carry chains short where the time fans out to every register.
+  reg     [     31:0] now_next_f4;
+  reg     [34*NT-1:0] timeout_margin_f3;
+  reg     [34*NT-1:0] timeout_margin_next_f3;
+  reg     [34*NT-1:0] timeout_margin_f4;
+  reg     [34*NT-1:0] timeout_margin_next_f4;
+  reg     [     31:0] timeout;
+  reg     [     17:0] low_margin;
+  reg     [     17:0] low_margin_next;
+  reg     [     16:0] high_margin;
+  reg     [     16:0] high_margin_borrow;
+  integer             state_index;
+
+  always @* begin
+    for (state_index = 0; state_index < NT; state_index = state_index + 1) begin
+      timeout = timeouts_next[32*state_index+:32];
+      low_margin = {1'b0, timeout[16:0]} - {1'b0, ctx_f3[C_NOW+:17]};
+      low_margin_next = {1'b0, timeout[16:0]} + {1'b0, ~ctx_f3[C_NOW+:17]};
+      high_margin = {2'b00, timeout[31:17]} - {2'b00, ctx_f3[C_NOW+17+:15]};
+      high_margin_borrow = {2'b00, timeout[31:17]} + {2'b11, ~ctx_f3[C_NOW+17+:15]};
+      timeout_margin_f3[34*state_index+:34] = {
+        low_margin[17] ? high_margin_borrow : high_margin, low_margin[16:0]
+      };
+      timeout_margin_next_f3[34*state_index+:34] = {
+        low_margin_next[17] ? high_margin : high_margin_borrow, low_margin_next[16:0]
+      };
+    end
+  end
 
   reg [IMG_W-1:0] images_f4;
   reg [SLOTS-1:0] key_equal_f4;
@@ -270,16 +321,19 @@ module ard_ftab_fwd #(
   reg [ 3*32-1:0] ack_limit_f4;
 
   always @(posedge aclk) begin
-    images_f4     <= images_f3_fwd;
-    key_equal_f4  <= key_equal_f3_fix;
-    live_f4       <= live_f3_fix;
-    live_ahead_f4 <= live_ahead_f3_fix;
-    cand_f4       <= cand_f3;
-    cand_entry_f4 <= cand_entry_f3;
-    wins_f4       <= wins_f3;
-    wins_min1_f4  <= wins_min1_f3;
-    end_limit_f4  <= end_limit_f3;
-    ack_limit_f4  <= ack_limit_f3;
+    now_next_f4            <= ctx_f3[C_NOW+:32] + 32'd1;
+    timeout_margin_f4      <= timeout_margin_f3;
+    timeout_margin_next_f4 <= timeout_margin_next_f3;
+    images_f4              <= images_f3_fwd;
+    key_equal_f4           <= key_equal_f3_fix;
+    live_f4                <= live_f3_fix;
+    live_ahead_f4          <= live_ahead_f3_fix;
+    cand_f4                <= cand_f3;
+    cand_entry_f4          <= cand_entry_f3;
+    wins_f4                <= wins_f3;
+    wins_min1_f4           <= wins_min1_f3;
+    end_limit_f4           <= end_limit_f3;
+    ack_limit_f4           <= ack_limit_f3;
   end
 
   // Take the write two ahead and precompute every check
@@ -396,7 +450,6 @@ module ard_ftab_fwd #(
   wire [         31:0] maxend_s_f4;
   wire [         31:0] maxwin_s_f4;
   wire [         31:0] end_r_f4;
-  wire [         31:0] maxend_r_f4;
   wire [         31:0] maxwin_r_f4;
   wire [         31:0] finend_r_f4;
 
@@ -408,8 +461,6 @@ module ard_ftab_fwd #(
   assign maxwin_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_MAXWIN_LSB+:32] :
       rec_0_f4[`ARD_WR_MAXWIN_LSB+:32];
   assign end_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_END_LSB+:32] : rec_1_f4[`ARD_WR_END_LSB+:32];
-  assign maxend_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_MAXEND_LSB+:32] :
-      rec_1_f4[`ARD_WR_MAXEND_LSB+:32];
   assign maxwin_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_MAXWIN_LSB+:32] :
       rec_1_f4[`ARD_WR_MAXWIN_LSB+:32];
   assign finend_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_FINEND_LSB+:32] :
@@ -431,44 +482,51 @@ module ard_ftab_fwd #(
   wire            tmo_ge2_f4;
 
   ard_ftab_cmp u_cmp (
-      .stored_end_s    (end_s_f4),
-      .stored_maxend_s (maxend_s_f4),
-      .stored_maxwin_s (maxwin_s_f4),
-      .stored_end_r    (end_r_f4),
-      .stored_maxend_r (maxend_r_f4),
-      .stored_maxwin_r (maxwin_r_f4),
-      .stored_finend_r (finend_r_f4),
-      .stored_seen     (cand_entry_f4_fix[`ARD_FE_SEEN_LSB+:32]),
-      .stored_tmo      (cand_entry_f4_fix[`ARD_FE_TMO_LSB+:32]),
-      .seq_no          (ctx_f4[C_SEQ+:32]),
-      .ack_no          (ctx_f4[C_ACKNO+:32]),
-      .seq_end         (ctx_f4[C_END+:32]),
-      .wins_stored     (wins_f4_sel[0+:32]),
-      .wins_ahead      (wins_f4_sel[32+:32]),
-      .ack_limit_stored(ack_limit_f4_sel[0+:32]),
-      .ack_limit_ahead (ack_limit_f4_sel[32+:32]),
-      .ahead_same_side (rel_f4[R_SIDE1]),
-      .ahead_host      (ctx_u[C_INS]),
-      .ahead_end       (ctx_u[C_END+:32]),
-      .ahead_wins_min1 (one_ahead_wins_min1),
-      .ahead_end_limit (one_ahead_end_limit),
-      .ahead_ack_limit (one_ahead_ack_limit),
-      .now             (ctx_f4[C_NOW+:32]),
-      .timeouts        (timeouts),
-      .check_1         (check_1_f4),
-      .check_2         (check_2_f4),
-      .check_3         (check_3_f4),
-      .check_4         (check_4_f4),
-      .win_grows       (win_grows_f4),
-      .end_grows       (end_grows_f4),
-      .maxend_grows    (maxend_grows_f4),
-      .fin_acked       (fin_acked_f4),
-      .ack_is_s_end    (ack_is_s_end_f4),
-      .ack_is_r_end    (ack_is_r_end_f4),
-      .live_reg        (live_reg_f4),
-      .live_tmo        (live_tmo_f4),
-      .tmo_ge1         (tmo_ge1_f4),
-      .tmo_ge2         (tmo_ge2_f4)
+      .stored_end_s       (end_s_f4),
+      .stored_maxend_s    (maxend_s_f4),
+      .stored_maxwin_s    (maxwin_s_f4),
+      .stored_end_r       (end_r_f4),
+      .stored_maxend_0    (rec_0_f4[`ARD_WR_MAXEND_LSB+:32]),
+      .stored_maxend_1    (rec_1_f4[`ARD_WR_MAXEND_LSB+:32]),
+      .stored_maxwin_r    (maxwin_r_f4),
+      .stored_finend_r    (finend_r_f4),
+      .stored_seen        (cand_entry_f4[`ARD_FE_SEEN_LSB+:32]),
+      .stored_tmo         (cand_entry_f4[`ARD_FE_TMO_LSB+:32]),
+      .written            (two_ahead_wrote),
+      .written_seen       (wb_entry[`ARD_FE_SEEN_LSB+:32]),
+      .written_tmo        (wb_entry[`ARD_FE_TMO_LSB+:32]),
+      .side               (ctx_f4[C_DIR]),
+      .seq_no             (ctx_f4[C_SEQ+:32]),
+      .ack_no             (ctx_f4[C_ACKNO+:32]),
+      .seq_end            (ctx_f4[C_END+:32]),
+      .wins_stored        (wins_f4_sel[0+:32]),
+      .wins_ahead         (wins_f4_sel[32+:32]),
+      .ack_limit_stored   (ack_limit_f4_sel[0+:32]),
+      .ack_limit_ahead    (ack_limit_f4_sel[32+:32]),
+      .ahead_same_side    (rel_f4[R_SIDE1]),
+      .ahead_host         (ctx_u[C_INS]),
+      .ahead_end          (ctx_u[C_END+:32]),
+      .ahead_wins_min1    (one_ahead_wins_min1),
+      .ahead_end_limit    (one_ahead_end_limit),
+      .ahead_ack_limit    (one_ahead_ack_limit),
+      .now                (ctx_f4[C_NOW+:32]),
+      .now_next           (now_next_f4),
+      .timeout_margin     (timeout_margin_f4),
+      .timeout_margin_next(timeout_margin_next_f4),
+      .check_1            (check_1_f4),
+      .check_2            (check_2_f4),
+      .check_3            (check_3_f4),
+      .check_4            (check_4_f4),
+      .win_grows          (win_grows_f4),
+      .end_grows          (end_grows_f4),
+      .maxend_grows       (maxend_grows_f4),
+      .fin_acked          (fin_acked_f4),
+      .ack_is_s_end       (ack_is_s_end_f4),
+      .ack_is_r_end       (ack_is_r_end_f4),
+      .live_reg           (live_reg_f4),
+      .live_tmo           (live_tmo_f4),
+      .tmo_ge1            (tmo_ge1_f4),
+      .tmo_ge2            (tmo_ge2_f4)
   );
 
   // Live counts of each table and the neighbours the write ahead may need

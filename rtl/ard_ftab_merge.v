@@ -20,7 +20,7 @@ module ard_ftab_merge #(
   localparam SLOTS = 4 * WAYS;
 
   wire    [`ARD_GEN_W-1:0] gen_previous;
-  reg     [      FE_W-1:0] scanned;
+  reg     [`ARD_GEN_W-1:0] gen;
 
   integer                  slot;
 
@@ -28,24 +28,24 @@ module ard_ftab_merge #(
 
   // Put the one written entry in place, or the scanner's rewrite of every way. This merge
   // follows the write-back register so that the wide mux stays out of the update loop.
+  // A scan writes no entry, so the scan flag steers only the valid bit, flush mark and
+  // generation, which keeps its fan-out small.
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      scanned = base[slot*FE_W+:FE_W];
-      if (scan_live[slot]) begin
-        scanned[`ARD_FE_FMARK_LSB] = scan_fmark;
-        if (scanned[`ARD_FE_GEN_LSB+:`ARD_GEN_W] != scan_gen) begin
-          scanned[`ARD_FE_GEN_LSB+:`ARD_GEN_W] = gen_previous;
-        end
-      end else begin
-        scanned[`ARD_FE_VALID_LSB] = 1'b0;
-      end
-
-      if (scan) begin
-        image[slot*FE_W+:FE_W] = scanned;
-      end else if (way[slot]) begin
+      if (way[slot]) begin
         image[slot*FE_W+:FE_W] = entry;
       end else begin
         image[slot*FE_W+:FE_W] = base[slot*FE_W+:FE_W];
+      end
+
+      gen = base[slot*FE_W+`ARD_FE_GEN_LSB+:`ARD_GEN_W];
+      if (scan && scan_live[slot]) begin
+        image[slot*FE_W+`ARD_FE_FMARK_LSB] = scan_fmark;
+        if (gen != scan_gen) begin
+          image[slot*FE_W+`ARD_FE_GEN_LSB+:`ARD_GEN_W] = gen_previous;
+        end
+      end else if (scan) begin
+        image[slot*FE_W+`ARD_FE_VALID_LSB] = 1'b0;
       end
     end
   end

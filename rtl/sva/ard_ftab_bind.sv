@@ -56,5 +56,6 @@ bind ard_ftab ard_ftab_chk #(
     .wb_wen(wb_wen),
     .wb_index(wb_index),
     .wb_image(wb_image),
-    .wb_way(wb_way)
+    .wb_way(wb_way),
+    .wb_scan(wb_scan)
 );

@@ -60,7 +60,8 @@ module ard_ftab_chk #(
     input logic [                 3:0] wb_wen,
     input logic [ 4*`ARD_FT_BKT_W-1:0] wb_index,
     input logic [4*WAYS*`ARD_FE_W-1:0] wb_image,
-    input logic [          4*WAYS-1:0] wb_way
+    input logic [          4*WAYS-1:0] wb_way,
+    input logic                        wb_scan
 );
 
   localparam int FE_W = `ARD_FE_W;
@@ -253,6 +254,12 @@ module ard_ftab_chk #(
   a_one_writer :
   assert property (@(posedge aclk) !aresetn || !(init_busy && |wb_wen))
   else $error("ard_ftab: an operation wrote during the init sweep");
+
+  // Check that a scan writes no entry, since the merge lets it steer only the fields it
+  // rewrites
+  a_scan_no_entry :
+  assert property (@(posedge aclk) !aresetn || !(wb_scan && |wb_way))
+  else $error("ard_ftab: a scan step also wrote an entry");
 
   // Fixed latency of verdicts and host results
   logic [LAT-1:0] pkt_pipe;
