@@ -4,7 +4,8 @@
 
 module ard_ftab #(
     parameter BUCKETS = `ARD_FT_BUCKETS,
-    parameter WAYS    = `ARD_FT_WAYS
+    parameter WAYS    = `ARD_FT_WAYS,
+    parameter TABLES  = 4
 ) (
     input wire aclk,
     input wire aresetn,
@@ -62,6 +63,7 @@ module ard_ftab #(
   localparam RULE_W = `ARD_RULE_W;
   localparam integer LAST_BUCKET = BUCKETS - 1;
   localparam [IDX_W-1:0] INDEX_LAST = LAST_BUCKET[IDX_W-1:0];
+  localparam [3:0] TABLE_MASK = TABLES >= 4 ? 4'b1111 : TABLES >= 2 ? 4'b0011 : 4'b0001;
 
   // Init sweep
   reg             init_busy_reg;
@@ -201,7 +203,7 @@ module ard_ftab #(
 
   genvar table_gen;
   generate
-    for (table_gen = 0; table_gen < 4; table_gen = table_gen + 1) begin : g_table
+    for (table_gen = 0; table_gen < TABLES; table_gen = table_gen + 1) begin : g_table
       assign ram_wr_en[table_gen] = init_busy_reg || wb_wen[table_gen];
       assign ram_wr_addr[table_gen*IDX_W+:IDX_W] = init_busy_reg ? init_index_reg :
           wb_index[table_gen*BKT_W+:IDX_W];
@@ -221,6 +223,14 @@ module ard_ftab #(
           .wr_addr(ram_wr_addr[table_gen*IDX_W+:IDX_W]),
           .wr_data(ram_wr_data[table_gen*BK_W+:BK_W])
       );
+    end
+
+    // Tie off the tables that a small configuration leaves out, so they read as empty
+    for (table_gen = TABLES; table_gen < 4; table_gen = table_gen + 1) begin : g_absent
+      assign ram_wr_en[table_gen] = 1'b0;
+      assign ram_wr_addr[table_gen*IDX_W+:IDX_W] = {IDX_W{1'b0}};
+      assign ram_wr_data[table_gen*BK_W+:BK_W] = {BK_W{1'b0}};
+      assign ram_rd_data[table_gen*BK_W+:BK_W] = {BK_W{1'b0}};
     end
   endgenerate
 
@@ -358,8 +368,9 @@ module ard_ftab #(
   // verilator lint_on UNUSEDSIGNAL
 
   ard_ftab_upd #(
-      .WAYS (WAYS),
-      .CNT_W(CNT_W)
+      .WAYS  (WAYS),
+      .TABLES(TABLES),
+      .CNT_W (CNT_W)
   ) u_upd (
       .op_pkt          (ctx_u[C_PKT]),
       .op_insert       (ctx_u[C_INS]),
@@ -521,7 +532,7 @@ module ard_ftab #(
       wb_host       <= 1'b0;
       wb2_wen       <= 4'd0;
     end else begin
-      wb_wen        <= upd_wen;
+      wb_wen        <= upd_wen & TABLE_MASK;
       wb_way        <= upd_way;
       merge_way_reg <= upd_way;
       wb_scan       <= upd_scan;

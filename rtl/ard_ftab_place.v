@@ -3,8 +3,9 @@
 `include "ard_defs.vh"
 
 module ard_ftab_place #(
-    parameter WAYS  = `ARD_FT_WAYS,
-    parameter CNT_W = 4
+    parameter WAYS   = `ARD_FT_WAYS,
+    parameter TABLES = 4,
+    parameter CNT_W  = 4
 ) (
     // Live counts before the write ahead, and the same plus and minus one
     input wire [4*CNT_W-1:0] count,
@@ -38,12 +39,15 @@ module ard_ftab_place #(
   integer table_index;
   integer way;
 
-  // Adjust each count by the one way the write ahead changed
+  // Adjust each count by the one way the write ahead changed. Tables left out of a small
+  // configuration count as full, so they never take an entry.
   always @* begin
     for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
       was_live = |(live_before[table_index*WAYS+:WAYS] & wr_way[table_index*WAYS+:WAYS]);
       is_live  = |(live_after[table_index*WAYS+:WAYS] & wr_way[table_index*WAYS+:WAYS]);
-      if (same_bucket[table_index] && is_live && !was_live) begin
+      if (table_index >= TABLES) begin
+        table_count[table_index] = COUNT_FULL;
+      end else if (same_bucket[table_index] && is_live && !was_live) begin
         table_count[table_index] = count_up[table_index*CNT_W+:CNT_W];
       end else if (same_bucket[table_index] && was_live && !is_live) begin
         table_count[table_index] = count_down[table_index*CNT_W+:CNT_W];
@@ -59,7 +63,7 @@ module ard_ftab_place #(
       free_way[table_index] = {WAYS{1'b0}};
       found = 1'b0;
       for (way = 0; way < WAYS; way = way + 1) begin
-        if (!found && !live_after[table_index*WAYS+way]) begin
+        if (!found && table_index < TABLES && !live_after[table_index*WAYS+way]) begin
           free_way[table_index][way] = 1'b1;
           found = 1'b1;
         end

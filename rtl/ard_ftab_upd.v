@@ -3,8 +3,9 @@
 `include "ard_defs.vh"
 
 module ard_ftab_upd #(
-    parameter WAYS  = `ARD_FT_WAYS,
-    parameter CNT_W = 4
+    parameter WAYS   = `ARD_FT_WAYS,
+    parameter TABLES = 4,
+    parameter CNT_W  = 4
 ) (
     // Operation
     input wire op_pkt,
@@ -320,8 +321,9 @@ module ard_ftab_upd #(
   wire             full;
 
   ard_ftab_place #(
-      .WAYS (WAYS),
-      .CNT_W(CNT_W)
+      .WAYS  (WAYS),
+      .TABLES(TABLES),
+      .CNT_W (CNT_W)
   ) u_place (
       .count      (count),
       .count_up   (count_up),

@@ -3,6 +3,7 @@
 bind ard_ftab ard_ftab_chk #(
     .BUCKETS(BUCKETS),
     .WAYS   (WAYS),
+    .TABLES (TABLES),
     .IDX_W  (IDX_W)
 ) u_ard_ftab_chk (
     .aclk(aclk),

@@ -8,6 +8,7 @@
 module ard_ftab_chk #(
     parameter int BUCKETS = `ARD_FT_BUCKETS,
     parameter int WAYS = `ARD_FT_WAYS,
+    parameter int TABLES = 4,
     parameter int IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1
 ) (
     input logic aclk,
@@ -101,7 +102,9 @@ module ard_ftab_chk #(
     for (int t = 0; t < 4; t++) begin
       logic [IDX_W-1:0] bucket;
       bucket = u_index[t*BKT_W+:IDX_W];
-      if (wb_wen[t] && wb_index[t*BKT_W+:IDX_W] == bucket) begin
+      if (t >= TABLES) begin
+        expected_view[t*BK_W+:BK_W] = '0;
+      end else if (wb_wen[t] && wb_index[t*BKT_W+:IDX_W] == bucket) begin
         expected_view[t*BK_W+:BK_W] = wb_image[t*BK_W+:BK_W];
       end else begin
         expected_view[t*BK_W+:BK_W] = shadow[t][bucket];
@@ -115,6 +118,13 @@ module ard_ftab_chk #(
     end
     view_ok  = u_view == expected_view;
     flags_ok = u_live == expected_live && u_key_equal == expected_key_equal;
+  end
+
+  // Allow one, two or four tables
+  initial begin
+    a_tables_supported :
+    assert (TABLES == 1 || TABLES == 2 || TABLES == 4)
+    else $error("ard_ftab: %0d tables are not supported", TABLES);
   end
 
   // Every operation sees every older write
