@@ -138,6 +138,46 @@ stored value and the candidate value of the operation ahead are made
 before it, key equality with the operations ahead is computed early, and
 each bucket carries per-way live bits and a live count.
 
+An operation enters the flow table 24 cycles after its slot and spends
+eight cycles there: four stages that take the RAM data, forward the
+writes in flight and precompute, the update stage, and three output
+registers. ``ard_ftab`` holds the bucket RAMs, the init sweep, the
+write-back registers and their merge, and connects the units below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stages
+     - Job
+   * - ``ard_ftab_ctx``
+     - entry to update stage
+     - Decodes the operation, relates it to the four operations ahead
+       (same key, same side, same bucket, later microsecond) and carries
+       its context
+   * - ``ard_ftab_fwd``
+     - read to update stage
+     - Merges the writes still in flight into the buckets, ages and flags
+       every way (``ard_ftab_look``, ``ard_ftab_fix``), picks the
+       candidate entry and its window sums (``ard_ftab_cand``) and makes
+       every window and age compare (``ard_ftab_cmp``)
+   * - ``ard_ftab_upd``
+     - update stage
+     - The one-cycle loop with ``ard_state`` and the placement
+       (``ard_ftab_place``)
+   * - ``ard_ftab_merge``
+     - write-back
+     - Puts the new entry or the scanner's rewrite into the bucket image
+       after the write-back register, outside the loop
+   * - ``ard_ftab_out``
+     - after the update stage
+     - Verdict, host result and statistics registers, and the entry age
+
+For the formal proofs the unit can be built smaller. ``BUCKETS`` and
+``WAYS`` go down to 2, and ``TABLES`` (4 by default) can be 1 or 2. The
+tables left out read as empty buckets and count as full for placement,
+so an insert always goes to a table that exists.
+
 Verdict and counters
 --------------------
 
@@ -176,12 +216,23 @@ are made here, so a bad command never takes a slot.
 Timing
 ------
 
-The flow table with its state function was synthesized alone at the
-slow corner of ASAP7 at 2,220 ps with the bucket RAMs as black boxes
-(``make syn-ftab``). The worst setup slack was +679 ps with the
-synthesis tool's speed goal, and the update loop's worst path was
-1.39 ns. With the tool's default balanced goal the same RTL misses. No
-placement or routing has been run.
+The flow table with its state function is synthesized alone at the slow
+corner of ASAP7 at 2,220 ps with the bucket RAMs as black boxes
+(``make syn-ftab``), under the project's one set of synthesis options
+(medium effort, balanced goal). The worst setup slack is +22 ps, on a
+window check of the stage before the update loop. The loop's worst path,
+from the write-back registers through the update stage and back, takes
+1.85 ns and has +294 ps. No placement or routing has been run.
+
+That synthesis builds an adder as a ripple chain unless its path is
+critical, so the pipeline is arranged for it. Every stage holds at most
+one 32-bit carry chain: the ages of every way, the window sums for all
+16 scales and the timeout registers less the time are each formed a
+stage before the compares that use them. A late select picks among
+finished compares rather than among operands, and three-operand sums
+are added in carry-save form. The write-back merge reads its own copies of the
+written way and entry, because their fan-out over every way of the
+image would otherwise slow the copies that the loop reads.
 
 RAMs
 ----

@@ -94,7 +94,7 @@ the RTL against the interface specification.
      - No arithmetic in the loop. Compares against the stored value and
        the candidate from the operation ahead are made before the loop,
        and live bits and counts are carried.
-     - ``make syn-ftab``: +679 ps worst setup slack at the slow corner, update loop 1.39 ns (speed goal; the default goal misses)
+     - ``make syn-ftab``: +22 ps worst setup slack at the slow corner, update loop path 1.85 ns with +294 ps (the project's synthesis options)
    * - DR-11
      - 2,048 disjoint source prefixes without a wildcard need 2,049
        classes with "no prefix", one more than 11 bits hold.

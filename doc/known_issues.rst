@@ -21,8 +21,10 @@ says they are not available yet. The SymbiYosys proofs of forwarding and
 key uniqueness on a 2-bucket, 2-way flow table are not part of the
 project yet. The full-size design has not been synthesized or timed,
 and nothing has been placed or routed. The only timing figure is the
-flow table's unit run (``make syn-ftab``), which meets 450 MHz only with
-the synthesis tool's speed goal.
+flow table's unit run (``make syn-ftab``), which meets 450 MHz under the
+project's synthesis options with +22 ps of worst setup slack. That
+margin is small against the few hundred picoseconds by which results of
+that synthesis moved between small changes of the RTL.
 
 Coverage and mutants outside CI
 -------------------------------
@@ -78,6 +80,14 @@ Label RAM reads past the end
    (1, 9, 81 and 729) are not powers of two, can be read past their end.
    The design never does so in operation, and a bound checker asserts
    the address range after the first edge.
+
+Small flow-table configurations
+   The flow table can be built with one or two tables for the formal
+   proofs. Those builds have been run only in a copy of the smoke
+   testbench given a ``TABLES`` parameter, with the bound checker on,
+   which raised no assertion. The smoke test does not pass there,
+   because several of its directed cases expect an insert where the
+   smaller table is already full.
 
 Checkers under random start values
    Verilator 5.052 fails an assertion of the form
