@@ -3,6 +3,7 @@
 bind ard_ftab ard_ftab_chk #(
     .BUCKETS(BUCKETS),
     .WAYS   (WAYS),
+    .TABLES (TABLES),
     .IDX_W  (IDX_W)
 ) u_ard_ftab_chk (
     .aclk(aclk),
@@ -56,5 +57,6 @@ bind ard_ftab ard_ftab_chk #(
     .wb_wen(wb_wen),
     .wb_index(wb_index),
     .wb_image(wb_image),
-    .wb_way(wb_way)
+    .wb_way(wb_way),
+    .wb_scan(wb_scan)
 );
