@@ -89,7 +89,9 @@ module ard_ctl (
     output wire [32*`ARD_NUM_TIMEOUTS-1:0] timeouts,
     output reg                             log_enable,
 
-    input wire [`ARD_STAT_N-1:0] stat_pulse
+    input wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_slot,
+    input wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_ftab,
+    input wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_verdict
 );
   // Word addresses (byte offset / 4)
   localparam [9:0] WORD_ID = 10'h000;
@@ -310,8 +312,7 @@ module ard_ctl (
   // ignores a write and answers OKAY
   assign wr_word = wr_addr[11:2];
   assign wr_class = word_class(wr_word);
-  assign wr_legal = wr_req && wr_addr[1:0] == 2'b00 && wr_strb == 4'hf &&
-      wr_class != CLASS_NONE;
+  assign wr_legal = wr_req && wr_addr[1:0] == 2'b00 && wr_strb == 4'hf && wr_class != CLASS_NONE;
   assign wr_local = wr_legal && (wr_class == CLASS_LOCAL || wr_class == CLASS_WO);
   assign tbl_wr_en = wr_legal && (wr_class == CLASS_TBL || wr_class == CLASS_TBL_WO);
   assign cmd_wr_en = wr_legal && (wr_class == CLASS_CMD || wr_class == CLASS_CMD_WO);
@@ -364,9 +365,9 @@ module ard_ctl (
   end
 
   // Decode reads
-  assign rd_word   = rd_addr[11:2];
-  assign rd_class  = word_class(rd_word);
-  assign rd_error  = rd_addr[1:0] != 2'b00 || rd_class == CLASS_NONE;
+  assign rd_word  = rd_addr[11:2];
+  assign rd_class = word_class(rd_word);
+  assign rd_error = rd_addr[1:0] != 2'b00 || rd_class == CLASS_NONE;
 
   // Table window
   ard_ctl_tbl u_tbl (
@@ -489,13 +490,29 @@ module ard_ctl (
     end
   end
 
+  // Add the three sources of each statistic
+  localparam INC_W = `ARD_STAT_INC_W;
+  localparam SUM_W = INC_W + 2;
+
+  reg     [SUM_W*`ARD_STAT_N-1:0] stat_sum;
+  integer                         source_stat;
+
+  always @* begin
+    for (source_stat = 0; source_stat < `ARD_STAT_N; source_stat = source_stat + 1) begin
+      stat_sum[SUM_W*source_stat+:SUM_W] =
+          {2'b00, stat_inc_slot[INC_W*source_stat+:INC_W]} +
+          {2'b00, stat_inc_ftab[INC_W*source_stat+:INC_W]} +
+          {2'b00, stat_inc_verdict[INC_W*source_stat+:INC_W]};
+    end
+  end
+
   // Latch interrupt events. An event in the cycle of a clear stays set.
   assign irq_events[IRQ_CMD_DONE] = cpl_queued;
   assign irq_events[IRQ_COMMIT_DONE] = commit_done;
-  assign irq_events[IRQ_LOG_OVERFLOW] = stat_pulse[`ARD_STAT_LOG_DROP];
-  assign irq_events[IRQ_KEY_OVERRUN] = stat_pulse[`ARD_STAT_OVERRUN0] ||
-      stat_pulse[`ARD_STAT_OVERRUN1];
-  assign irq_events[IRQ_COLLISION] = stat_pulse[`ARD_STAT_COLLISION];
+  assign irq_events[IRQ_LOG_OVERFLOW] = |stat_sum[SUM_W*`ARD_STAT_LOG_DROP+:SUM_W];
+  assign irq_events[IRQ_KEY_OVERRUN] = |stat_sum[SUM_W*`ARD_STAT_OVERRUN0+:SUM_W] ||
+      |stat_sum[SUM_W*`ARD_STAT_OVERRUN1+:SUM_W];
+  assign irq_events[IRQ_COLLISION] = |stat_sum[SUM_W*`ARD_STAT_COLLISION+:SUM_W];
   assign irq_events[IRQ_CMD_ERROR] = cpl_failed;
 
   always @(posedge aclk) begin
@@ -512,8 +529,8 @@ module ard_ctl (
     end
   end
 
-  // Count statistics. A pulse in the cycle of a clear is kept as the first
-  // count after it.
+  // Count statistics. The events of a clear's own cycle are kept as the
+  // first count after it.
   integer stat;
   always @(posedge aclk) begin
     if (!aresetn) begin
@@ -521,9 +538,10 @@ module ard_ctl (
     end else begin
       for (stat = 0; stat < `ARD_STAT_N; stat = stat + 1) begin
         if (wr_commit && wr_word == WORD_STAT + stat[9:0]) begin
-          stat_reg[32*stat+:32] <= {31'd0, stat_pulse[stat]};
+          stat_reg[32*stat+:32] <= {{(32 - SUM_W) {1'b0}}, stat_sum[SUM_W*stat+:SUM_W]};
         end else begin
-          stat_reg[32*stat+:32] <= stat_reg[32*stat+:32] + {31'd0, stat_pulse[stat]};
+          stat_reg[32*stat+:32] <= stat_reg[32*stat+:32] +
+              {{(32 - SUM_W) {1'b0}}, stat_sum[SUM_W*stat+:SUM_W]};
         end
       end
     end

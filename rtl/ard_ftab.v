@@ -45,7 +45,7 @@ module ard_ftab #(
     output wire [`ARD_RULE_W-1:0] hres_rule,
     output wire [           31:0] hres_timeout,
 
-    output wire [`ARD_STAT_N-1:0] stat_pulse
+    output wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc
 );
 
   localparam FE_W = `ARD_FE_W;
@@ -1131,7 +1131,7 @@ module ard_ftab #(
       .hres_age    (hres_age),
       .hres_rule   (hres_rule),
       .hres_timeout(hres_timeout),
-      .stat_pulse  (stat_pulse)
+      .stat_inc    (stat_inc)
   );
 
 endmodule

@@ -21,18 +21,20 @@ module ard_ftab_out (
     input wire [           31:0] now,
     input wire [            4:0] stats,
 
-    output wire                   vd_valid,
-    output wire                   vd_port,
-    output wire [ `ARD_SEQ_W-1:0] vd_seq,
-    output wire [  `ARD_VD_W-1:0] vd_data,
-    output wire                   hres_valid,
-    output wire [  `ARD_CS_W-1:0] hres_status,
-    output wire [  `ARD_ST_W-1:0] hres_state,
-    output wire [           31:0] hres_age,
-    output wire [`ARD_RULE_W-1:0] hres_rule,
-    output wire [           31:0] hres_timeout,
-    output wire [`ARD_STAT_N-1:0] stat_pulse
+    output wire                                   vd_valid,
+    output wire                                   vd_port,
+    output wire [                 `ARD_SEQ_W-1:0] vd_seq,
+    output wire [                  `ARD_VD_W-1:0] vd_data,
+    output wire                                   hres_valid,
+    output wire [                  `ARD_CS_W-1:0] hres_status,
+    output wire [                  `ARD_ST_W-1:0] hres_state,
+    output wire [                           31:0] hres_age,
+    output wire [                `ARD_RULE_W-1:0] hres_rule,
+    output wire [                           31:0] hres_timeout,
+    output wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc
 );
+
+  localparam INC_W = `ARD_STAT_INC_W;
 
   // Hold the update stage results
   reg                   res_pkt_reg;
@@ -148,18 +150,18 @@ module ard_ftab_out (
   assign hres_rule = out_rule_reg;
   assign hres_timeout = out_tmo_reg;
 
-  // Statistics pulses
-  reg [`ARD_STAT_N-1:0] stat_bits;
+  // Statistics increments
+  reg [`ARD_STAT_N*INC_W-1:0] stat_fields;
 
   always @* begin
-    stat_bits = {`ARD_STAT_N{1'b0}};
-    stat_bits[`ARD_STAT_EXCEPTION] = out_stats_reg[0];
-    stat_bits[`ARD_STAT_COLLISION] = out_stats_reg[1];
-    stat_bits[`ARD_STAT_OUT_OF_STATE] = out_stats_reg[2];
-    stat_bits[`ARD_STAT_INSERT] = out_stats_reg[3];
-    stat_bits[`ARD_STAT_REMOVE] = out_stats_reg[4];
+    stat_fields = {(`ARD_STAT_N * INC_W) {1'b0}};
+    stat_fields[`ARD_STAT_EXCEPTION*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[0]};
+    stat_fields[`ARD_STAT_COLLISION*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[1]};
+    stat_fields[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[2]};
+    stat_fields[`ARD_STAT_INSERT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[3]};
+    stat_fields[`ARD_STAT_REMOVE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[4]};
   end
 
-  assign stat_pulse = stat_bits;
+  assign stat_inc = stat_fields;
 
 endmodule

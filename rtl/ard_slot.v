@@ -3,31 +3,31 @@
 `include "ard_defs.vh"
 
 module ard_slot (
-    input  wire                     aclk,
-    input  wire                     aresetn,
-    input  wire                     key0_valid,
-    input  wire [   `ARD_KEY_W-1:0] key0_data,
-    input  wire                     key1_valid,
-    input  wire [   `ARD_KEY_W-1:0] key1_data,
-    input  wire                     epoch,
-    input  wire [             31:0] now_us,
-    input  wire                     fmark,
-    input  wire [  `ARD_RULE_W-1:0] flush_rule,
-    input  wire [`ARD_FT_BKT_W-1:0] scan_index,
-    output wire                     scan_take,
-    input  wire                     scan_enable,
-    input  wire                     hcmd_valid,
-    output wire                     hcmd_ready,
-    input  wire [    `ARD_OP_W-1:0] hcmd_kind,
-    input  wire [   `ARD_KEY_W-1:0] hcmd_key,
-    input  wire [    `ARD_ST_W-1:0] hcmd_state,
-    input  wire [             31:0] hcmd_timeout,
-    input  wire [  `ARD_RULE_W-1:0] hcmd_rule,
-    output wire                     op_valid,
-    output wire [   `ARD_OPB_W-1:0] op_data,
-    output wire [              1:0] ovr_valid,
-    output wire [ 2*`ARD_SEQ_W-1:0] ovr_seq,
-    output wire [  `ARD_STAT_N-1:0] stat_pulse
+    input  wire                                   aclk,
+    input  wire                                   aresetn,
+    input  wire                                   key0_valid,
+    input  wire [                 `ARD_KEY_W-1:0] key0_data,
+    input  wire                                   key1_valid,
+    input  wire [                 `ARD_KEY_W-1:0] key1_data,
+    input  wire                                   epoch,
+    input  wire [                           31:0] now_us,
+    input  wire                                   fmark,
+    input  wire [                `ARD_RULE_W-1:0] flush_rule,
+    input  wire [              `ARD_FT_BKT_W-1:0] scan_index,
+    output wire                                   scan_take,
+    input  wire                                   scan_enable,
+    input  wire                                   hcmd_valid,
+    output wire                                   hcmd_ready,
+    input  wire [                  `ARD_OP_W-1:0] hcmd_kind,
+    input  wire [                 `ARD_KEY_W-1:0] hcmd_key,
+    input  wire [                  `ARD_ST_W-1:0] hcmd_state,
+    input  wire [                           31:0] hcmd_timeout,
+    input  wire [                `ARD_RULE_W-1:0] hcmd_rule,
+    output wire                                   op_valid,
+    output wire [                 `ARD_OPB_W-1:0] op_data,
+    output wire [                            1:0] ovr_valid,
+    output wire [               2*`ARD_SEQ_W-1:0] ovr_seq,
+    output wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc
 );
 
   localparam OPB_W = `ARD_OPB_W;
@@ -38,9 +38,6 @@ module ard_slot (
   // Host commands take at most one maintenance slot in sixteen
   localparam GAP_W = 4;
   localparam [GAP_W-1:0] GAP_OPEN = {GAP_W{1'b1}};
-
-  localparam [`ARD_STAT_N-1:0] OVR0_MASK = 1 << `ARD_STAT_OVERRUN0;
-  localparam [`ARD_STAT_N-1:0] OVR1_MASK = 1 << `ARD_STAT_OVERRUN1;
 
   reg  [`ARD_SLOT_W-1:0] slot_reg;
   reg  [      GAP_W-1:0] gap_reg;
@@ -173,12 +170,23 @@ module ard_slot (
     op_data_reg <= op_next;
   end
 
-  assign op_valid = op_valid_reg;
-  assign op_data = op_data_reg;
+  assign op_valid  = op_valid_reg;
+  assign op_data   = op_data_reg;
   assign scan_take = scan_take_reg;
 
   // Report overruns
-  assign stat_pulse = ({`ARD_STAT_N{ovr_valid[0]}} & OVR0_MASK) |
-      ({`ARD_STAT_N{ovr_valid[1]}} & OVR1_MASK);
+  reg [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_fields;
+
+  always @* begin
+    stat_fields = {(`ARD_STAT_N * `ARD_STAT_INC_W) {1'b0}};
+    stat_fields[`ARD_STAT_OVERRUN0*`ARD_STAT_INC_W+:`ARD_STAT_INC_W] = {
+      {(`ARD_STAT_INC_W - 1) {1'b0}}, ovr_valid[0]
+    };
+    stat_fields[`ARD_STAT_OVERRUN1*`ARD_STAT_INC_W+:`ARD_STAT_INC_W] = {
+      {(`ARD_STAT_INC_W - 1) {1'b0}}, ovr_valid[1]
+    };
+  end
+
+  assign stat_inc = stat_fields;
 
 endmodule

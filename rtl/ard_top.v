@@ -180,10 +180,10 @@ module ard_top (
   wire                              cnt_clr_ack;
   wire                              cnt_init_done;
 
-  // Statistics pulses
-  wire [`ARD_STAT_N-1:0]            stat_slot;
-  wire [`ARD_STAT_N-1:0]            stat_ftab;
-  wire [`ARD_STAT_N-1:0]            stat_verdict;
+  // Statistics increments
+  wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_slot;
+  wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_ftab;
+  wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_verdict;
 
   // Port parsers
   ard_parse #(
@@ -242,7 +242,7 @@ module ard_top (
       .op_data     (op_data),
       .ovr_valid   (ovr_valid),
       .ovr_seq     (ovr_seq),
-      .stat_pulse  (stat_slot)
+      .stat_inc    (stat_slot)
   );
 
   // Address labels
@@ -354,7 +354,7 @@ module ard_top (
       .hres_age      (hres_age),
       .hres_rule     (hres_rule),
       .hres_timeout  (hres_timeout),
-      .stat_pulse    (stat_ftab)
+      .stat_inc      (stat_ftab)
   );
 
   // Time, scanner, flush and revalidation bookkeeping
@@ -419,7 +419,7 @@ module ard_top (
       .cnt_clr_all      (cnt_clr_all),
       .cnt_clr_ack      (cnt_clr_ack),
       .cnt_init_done    (cnt_init_done),
-      .stat_pulse       (stat_verdict)
+      .stat_inc         (stat_verdict)
   );
 
   // Registers, windows, commands and interrupts
@@ -499,7 +499,9 @@ module ard_top (
       .exc_fwd       (exc_fwd),
       .timeouts      (timeouts),
       .log_enable    (log_enable),
-      .stat_pulse    (stat_slot | stat_ftab | stat_verdict)
+      .stat_inc_slot   (stat_slot),
+      .stat_inc_ftab   (stat_ftab),
+      .stat_inc_verdict(stat_verdict)
   );
 
 endmodule

@@ -3,79 +3,80 @@
 `include "ard_defs.vh"
 
 module ard_verdict (
-    input  wire                    aclk,
-    input  wire                    aresetn,
-    input  wire [ `ARD_DATA_W-1:0] s_axis0_tdata,
-    input  wire [ `ARD_KEEP_W-1:0] s_axis0_tkeep,
-    input  wire                    s_axis0_tlast,
-    input  wire                    s_axis0_tuser,
-    input  wire                    s_axis0_tvalid,
-    input  wire [ `ARD_DATA_W-1:0] s_axis1_tdata,
-    input  wire [ `ARD_KEEP_W-1:0] s_axis1_tkeep,
-    input  wire                    s_axis1_tlast,
-    input  wire                    s_axis1_tuser,
-    input  wire                    s_axis1_tvalid,
-    output wire [ `ARD_DATA_W-1:0] m_axis0_tdata,
-    output wire [ `ARD_KEEP_W-1:0] m_axis0_tkeep,
-    output wire                    m_axis0_tlast,
-    output wire                    m_axis0_tuser,
-    output wire                    m_axis0_tvalid,
-    output wire [ `ARD_DATA_W-1:0] m_axis1_tdata,
-    output wire [ `ARD_KEEP_W-1:0] m_axis1_tkeep,
-    output wire                    m_axis1_tlast,
-    output wire                    m_axis1_tuser,
-    output wire                    m_axis1_tvalid,
-    output wire [ `ARD_DATA_W-1:0] m_axis_log_tdata,
-    output wire [ `ARD_KEEP_W-1:0] m_axis_log_tkeep,
-    output wire                    m_axis_log_tlast,
-    output wire                    m_axis_log_tvalid,
-    input  wire                    m_axis_log_tready,
-    input  wire                    vd_valid,
-    input  wire                    vd_port,
-    input  wire [  `ARD_SEQ_W-1:0] vd_seq,
-    input  wire [   `ARD_VD_W-1:0] vd_data,
-    input  wire [             1:0] ovr_valid,
-    input  wire [2*`ARD_SEQ_W-1:0] ovr_seq,
-    input  wire [            31:0] now_us,
-    input  wire                    log_enable,
-    input  wire                    cnt_rd_req,
-    input  wire [ `ARD_RULE_W-1:0] cnt_rd_rule,
-    output wire                    cnt_rd_ack,
-    output wire [           127:0] cnt_rd_data,
-    input  wire                    cnt_clr_req,
-    input  wire [ `ARD_RULE_W-1:0] cnt_clr_rule,
-    input  wire                    cnt_clr_all,
-    output wire                    cnt_clr_ack,
-    output wire                    cnt_init_done,
-    output wire [ `ARD_STAT_N-1:0] stat_pulse
+    input  wire                                   aclk,
+    input  wire                                   aresetn,
+    input  wire [                `ARD_DATA_W-1:0] s_axis0_tdata,
+    input  wire [                `ARD_KEEP_W-1:0] s_axis0_tkeep,
+    input  wire                                   s_axis0_tlast,
+    input  wire                                   s_axis0_tuser,
+    input  wire                                   s_axis0_tvalid,
+    input  wire [                `ARD_DATA_W-1:0] s_axis1_tdata,
+    input  wire [                `ARD_KEEP_W-1:0] s_axis1_tkeep,
+    input  wire                                   s_axis1_tlast,
+    input  wire                                   s_axis1_tuser,
+    input  wire                                   s_axis1_tvalid,
+    output wire [                `ARD_DATA_W-1:0] m_axis0_tdata,
+    output wire [                `ARD_KEEP_W-1:0] m_axis0_tkeep,
+    output wire                                   m_axis0_tlast,
+    output wire                                   m_axis0_tuser,
+    output wire                                   m_axis0_tvalid,
+    output wire [                `ARD_DATA_W-1:0] m_axis1_tdata,
+    output wire [                `ARD_KEEP_W-1:0] m_axis1_tkeep,
+    output wire                                   m_axis1_tlast,
+    output wire                                   m_axis1_tuser,
+    output wire                                   m_axis1_tvalid,
+    output wire [                `ARD_DATA_W-1:0] m_axis_log_tdata,
+    output wire [                `ARD_KEEP_W-1:0] m_axis_log_tkeep,
+    output wire                                   m_axis_log_tlast,
+    output wire                                   m_axis_log_tvalid,
+    input  wire                                   m_axis_log_tready,
+    input  wire                                   vd_valid,
+    input  wire                                   vd_port,
+    input  wire [                 `ARD_SEQ_W-1:0] vd_seq,
+    input  wire [                  `ARD_VD_W-1:0] vd_data,
+    input  wire [                            1:0] ovr_valid,
+    input  wire [               2*`ARD_SEQ_W-1:0] ovr_seq,
+    input  wire [                           31:0] now_us,
+    input  wire                                   log_enable,
+    input  wire                                   cnt_rd_req,
+    input  wire [                `ARD_RULE_W-1:0] cnt_rd_rule,
+    output wire                                   cnt_rd_ack,
+    output wire [                          127:0] cnt_rd_data,
+    input  wire                                   cnt_clr_req,
+    input  wire [                `ARD_RULE_W-1:0] cnt_clr_rule,
+    input  wire                                   cnt_clr_all,
+    output wire                                   cnt_clr_ack,
+    output wire                                   cnt_init_done,
+    output wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc
 );
 
   localparam SEQ_W = `ARD_SEQ_W;
   localparam VD_W = `ARD_VD_W;
   localparam RULE_W = `ARD_RULE_W;
+  localparam INC_W = `ARD_STAT_INC_W;
 
   // Per-packet byte count, wide enough for any frame the MACs pass
   localparam LEN_W = 24;
 
-  wire                   exit0_valid;
-  wire                   exit0_first;
-  wire                   exit0_last;
-  wire [       VD_W-1:0] exit0_verdict;
-  wire [      SEQ_W-1:0] exit0_seq;
-  wire [      LEN_W-1:0] exit0_length;
-  wire                   exit1_valid;
-  wire                   exit1_first;
-  wire                   exit1_last;
-  wire [       VD_W-1:0] exit1_verdict;
-  wire [      SEQ_W-1:0] exit1_seq;
-  wire [      LEN_W-1:0] exit1_length;
+  wire                         exit0_valid;
+  wire                         exit0_first;
+  wire                         exit0_last;
+  wire [             VD_W-1:0] exit0_verdict;
+  wire [            SEQ_W-1:0] exit0_seq;
+  wire [            LEN_W-1:0] exit0_length;
+  wire                         exit1_valid;
+  wire                         exit1_first;
+  wire                         exit1_last;
+  wire [             VD_W-1:0] exit1_verdict;
+  wire [            SEQ_W-1:0] exit1_seq;
+  wire [            LEN_W-1:0] exit1_length;
 
-  wire [            1:0] stat_rx;
-  wire [            1:0] stat_fwd;
-  wire [            1:0] stat_drop;
-  wire [            1:0] stat_macerr;
-  wire                   stat_log_drop;
-  reg  [`ARD_STAT_N-1:0] stat_vector;
+  wire [                  1:0] stat_rx;
+  wire [                  1:0] stat_fwd;
+  wire [                  1:0] stat_drop;
+  wire [                  1:0] stat_macerr;
+  wire                         stat_log_drop;
+  reg  [`ARD_STAT_N*INC_W-1:0] stat_fields;
 
   // Port delay lines
   ard_verdict_port #(
@@ -197,20 +198,20 @@ module ard_verdict (
       .log_drop         (stat_log_drop)
   );
 
-  // Collect statistics pulses
+  // Collect statistics
   always @(*) begin
-    stat_vector                     = {`ARD_STAT_N{1'b0}};
-    stat_vector[`ARD_STAT_RX0]      = stat_rx[0];
-    stat_vector[`ARD_STAT_RX1]      = stat_rx[1];
-    stat_vector[`ARD_STAT_FWD0]     = stat_fwd[0];
-    stat_vector[`ARD_STAT_FWD1]     = stat_fwd[1];
-    stat_vector[`ARD_STAT_DROP0]    = stat_drop[0];
-    stat_vector[`ARD_STAT_DROP1]    = stat_drop[1];
-    stat_vector[`ARD_STAT_MACERR0]  = stat_macerr[0];
-    stat_vector[`ARD_STAT_MACERR1]  = stat_macerr[1];
-    stat_vector[`ARD_STAT_LOG_DROP] = stat_log_drop;
+    stat_fields = {(`ARD_STAT_N * INC_W) {1'b0}};
+    stat_fields[`ARD_STAT_RX0*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_rx[0]};
+    stat_fields[`ARD_STAT_RX1*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_rx[1]};
+    stat_fields[`ARD_STAT_FWD0*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_fwd[0]};
+    stat_fields[`ARD_STAT_FWD1*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_fwd[1]};
+    stat_fields[`ARD_STAT_DROP0*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_drop[0]};
+    stat_fields[`ARD_STAT_DROP1*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_drop[1]};
+    stat_fields[`ARD_STAT_MACERR0*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_macerr[0]};
+    stat_fields[`ARD_STAT_MACERR1*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_macerr[1]};
+    stat_fields[`ARD_STAT_LOG_DROP*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_log_drop};
   end
 
-  assign stat_pulse = stat_vector;
+  assign stat_inc = stat_fields;
 
 endmodule

@@ -601,22 +601,50 @@ task automatic test_commit();
 endtask
 
 // Statistics and interrupts
+task automatic set_stat_inc(int source, int index, int count);
+  case (source)
+    0: stat_inc_slot[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W] = `ARD_STAT_INC_W'(count);
+    1: stat_inc_ftab[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W] = `ARD_STAT_INC_W'(count);
+    default: stat_inc_verdict[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W] = `ARD_STAT_INC_W'(count);
+  endcase
+endtask
+
+task automatic clear_stat_inc();
+  stat_inc_slot = '0;
+  stat_inc_ftab = '0;
+  stat_inc_verdict = '0;
+endtask
+
 task automatic test_stats_irq();
+  int max_inc;
+  max_inc = (1 << `ARD_STAT_INC_W) - 1;
   $display("tb_ovlctl: statistics and interrupts");
+
+  // Count one source at a time, then all three in one cycle
   for (int index = 0; index < 16; index++) begin
     repeat (index + 1) begin
-      stat_pulse = 16'(1) << index;
+      clear_stat_inc();
+      set_stat_inc(index % 3, index, 1);
       @(negedge clk);
     end
   end
-  stat_pulse = 16'hffff;
+  clear_stat_inc();
+  for (int index = 0; index < 16; index++) begin
+    for (int source = 0; source < 3; source++) set_stat_inc(source, index, 1);
+  end
   @(negedge clk);
-  stat_pulse = '0;
-  for (int index = 0; index < 16; index++) read_expect(REG_STAT + 12'(4 * index), 32'(index + 2));
+  for (int index = 0; index < 16; index++) begin
+    for (int source = 0; source < 3; source++) set_stat_inc(source, index, max_inc);
+  end
+  @(negedge clk);
+  clear_stat_inc();
+  for (int index = 0; index < 16; index++) begin
+    read_expect(REG_STAT + 12'(4 * index), 32'(index + 4 + 3 * max_inc));
+  end
   write_ok(REG_STAT + 12'd12, 32'd0);
   read_expect(REG_STAT + 12'd12, 32'd0);
   write_refused(REG_STAT + 12'd16, 32'd0, 4'h1);
-  read_expect(REG_STAT + 12'd16, 32'd6);
+  read_expect(REG_STAT + 12'd16, 32'(8 + 3 * max_inc));
 
   read_expect(REG_IRQ_STATUS, 32'h1c, 32'h3f);
   check(!irq, "irq with nothing enabled");
@@ -629,9 +657,11 @@ task automatic test_stats_irq();
   write_ok(REG_IRQ_STATUS, 32'h10);
   @(negedge clk);
   check(!irq, "irq not cleared");
-  stat_pulse[`ARD_STAT_OVERRUN1] = 1'b1;
+
+  // Raise an interrupt from a count above one in a single source
+  set_stat_inc(2, `ARD_STAT_OVERRUN1, 2);
   @(negedge clk);
-  stat_pulse = '0;
+  clear_stat_inc();
   @(negedge clk);
   check(irq, "key overrun interrupt");
   write_ok(REG_IRQ_ENABLE, 32'd0);

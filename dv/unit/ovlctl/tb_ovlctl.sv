@@ -126,7 +126,9 @@ module tb_ovlctl;
   logic [15:0] exc_fwd;
   logic [32*`ARD_NUM_TIMEOUTS-1:0] timeouts;
   logic log_enable;
-  logic [`ARD_STAT_N-1:0] stat_pulse = '0;
+  logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_slot = '0;
+  logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_ftab = '0;
+  logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_verdict = '0;
 
   // Overlay inputs
   logic op_valid = 1'b0;
@@ -214,7 +216,9 @@ module tb_ovlctl;
       .exc_fwd       (exc_fwd),
       .timeouts      (timeouts),
       .log_enable    (log_enable),
-      .stat_pulse    (stat_pulse)
+      .stat_inc_slot   (stat_inc_slot),
+      .stat_inc_ftab   (stat_inc_ftab),
+      .stat_inc_verdict(stat_inc_verdict)
   );
 
   ard_ovl u_ovl (

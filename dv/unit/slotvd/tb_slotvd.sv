@@ -111,7 +111,7 @@ module tb_slotvd;
   logic [OPB_W-1:0] op_data;
   logic [1:0] ovr_valid;
   logic [2*SEQ_W-1:0] ovr_seq;
-  logic [`ARD_STAT_N-1:0] stat_slot;
+  logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_slot;
 
   logic vd_valid;
   logic vd_port;
@@ -140,7 +140,7 @@ module tb_slotvd;
   logic cnt_clr_all = 1'b0;
   logic cnt_clr_ack;
   logic cnt_init_done;
-  logic [`ARD_STAT_N-1:0] stat_verdict;
+  logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_verdict;
 
   initial begin
     s_tdata  = '{default: '0};
@@ -174,7 +174,7 @@ module tb_slotvd;
       .op_data     (op_data),
       .ovr_valid   (ovr_valid),
       .ovr_seq     (ovr_seq),
-      .stat_pulse  (stat_slot)
+      .stat_inc    (stat_slot)
   );
 
   ard_verdict u_verdict (
@@ -222,7 +222,7 @@ module tb_slotvd;
       .cnt_clr_all      (cnt_clr_all),
       .cnt_clr_ack      (cnt_clr_ack),
       .cnt_init_done    (cnt_init_done),
-      .stat_pulse       (stat_verdict)
+      .stat_inc         (stat_verdict)
   );
 
   // Classification stand-in: the verdict comes VERDICT_LAT cycles after the
@@ -526,9 +526,8 @@ module tb_slotvd;
         end
       end
       for (int index = 0; index < `ARD_STAT_N; index++) begin
-        if (stat_slot[index] || stat_verdict[index]) begin
-          seen_stat[index]++;
-        end
+        seen_stat[index] += int'(stat_slot[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W]) +
+            int'(stat_verdict[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W]);
       end
 
       // Host counter requests

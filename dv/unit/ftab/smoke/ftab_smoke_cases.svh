@@ -217,12 +217,12 @@ task automatic scan_expired();
   born = now_at(last_slot);
   from_slot(`ARD_TICK_CYCLES * (born + TMO_UDP_NEW + 2));
   idle(LAT + 4);
-  removed_before = remove_pulses;
+  removed_before = removed_entries;
   for (int t = 0; t < 4; t++) begin
     scan(index[t*`ARD_FT_BKT_W+:`ARD_FT_BKT_W] & (BUCKETS - 1));
   end
   idle(LAT + 4);
-  if (remove_pulses == removed_before) begin
+  if (removed_entries == removed_before) begin
     $error("smoke: no scan removed the expired entry");
     errors++;
   end

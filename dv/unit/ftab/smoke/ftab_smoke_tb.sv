@@ -54,7 +54,20 @@ module ftab_smoke_tb #(
   logic [                    31:0] hres_age;
   logic [         `ARD_RULE_W-1:0] hres_rule;
   logic [                    31:0] hres_timeout;
+  logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc;
   logic [         `ARD_STAT_N-1:0] stat_pulse;
+
+  // Flag each statistic that counts one event, and mark a larger count
+  // unknown so that only a masked scanner step may carry it
+  always_comb begin
+    for (int index = 0; index < `ARD_STAT_N; index++) begin
+      case (stat_inc[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W])
+        `ARD_STAT_INC_W'(0): stat_pulse[index] = 1'b0;
+        `ARD_STAT_INC_W'(1): stat_pulse[index] = 1'b1;
+        default: stat_pulse[index] = 1'bx;
+      endcase
+    end
+  end
 
   ard_hash u_hash (
       .aclk      (clk),
@@ -100,7 +113,7 @@ module ftab_smoke_tb #(
       .hres_age     (hres_age),
       .hres_rule    (hres_rule),
       .hres_timeout (hres_timeout),
-      .stat_pulse   (stat_pulse)
+      .stat_inc     (stat_inc)
   );
 
   localparam logic [7:0] F_FIN = 8'h01;
@@ -249,7 +262,7 @@ module ftab_smoke_tb #(
   logic [`ARD_CLS_W:0] cls_at[int unsigned];
   int errors = 0;
   int checks = 0;
-  int remove_pulses = 0;
+  int removed_entries = 0;
   bit started = 1'b0;
   bit in_reset = 1'b0;
 
@@ -355,7 +368,9 @@ module ftab_smoke_tb #(
         errors++;
       end
       if (vd_valid === 1'b1) reasons[vd_data[`ARD_VD_RSN_LSB+:`ARD_RSN_W]]++;
-      if (stat_pulse[`ARD_STAT_REMOVE] === 1'b1) remove_pulses++;
+      if (!$isunknown(stat_inc[`ARD_STAT_REMOVE*`ARD_STAT_INC_W+:`ARD_STAT_INC_W])) begin
+        removed_entries += int'(stat_inc[`ARD_STAT_REMOVE*`ARD_STAT_INC_W+:`ARD_STAT_INC_W]);
+      end
       if (stat_pulse[`ARD_STAT_COLLISION] === 1'b1) collision_pulses++;
     end
   end
@@ -593,8 +608,8 @@ module ftab_smoke_tb #(
       $error("smoke: %0d expected outputs never came", expect_at.num());
       errors++;
     end
-    $display("smoke: %0d outputs checked, %0d REMOVE and %0d COLLISION pulses", checks,
-             remove_pulses, collision_pulses);
+    $display("smoke: %0d outputs checked, %0d entries removed and %0d COLLISION pulses", checks,
+             removed_entries, collision_pulses);
     $display("smoke: verdicts by reason %p", reasons);
     if (errors == 0) begin
       $display("smoke: PASS");

@@ -153,7 +153,7 @@ module tb_ftab;
   logic [31:0] hres_age;
   logic [RULE_W-1:0] hres_rule;
   logic [31:0] hres_timeout;
-  logic [STAT_N-1:0] stat_pulse;
+  logic [STAT_N*`ARD_STAT_INC_W-1:0] stat_inc;
 
   // Units under test
   ard_hash u_hash (
@@ -197,7 +197,7 @@ module tb_ftab;
       .hres_age     (hres_age),
       .hres_rule    (hres_rule),
       .hres_timeout (hres_timeout),
-      .stat_pulse   (stat_pulse)
+      .stat_inc     (stat_inc)
   );
 
   // Bench state
@@ -529,14 +529,15 @@ module tb_ftab;
     $display("[%0d] sequence %s: %0d operations, %0d errors", cycle, name, ops_driven, seq_errors);
   endtask
 
-  // Count statistics pulses while a sequence runs
+  // Add statistics increments while a sequence runs
   always @(negedge aclk) begin
     if (checking) begin
       for (int i = 0; i < STAT_N; i++) begin
-        if (stat_pulse[i] === 1'b1) stat_count[i]++;
-        else if (stat_pulse[i] !== 1'b0) begin
+        if (!$isunknown(stat_inc[i*`ARD_STAT_INC_W+:`ARD_STAT_INC_W])) begin
+          stat_count[i] += int'(stat_inc[i*`ARD_STAT_INC_W+:`ARD_STAT_INC_W]);
+        end else begin
           errors++;
-          $display("[%0d] MISMATCH stat_pulse[%0d] is unknown", cycle, i);
+          $display("[%0d] MISMATCH stat_inc[%0d] is unknown", cycle, i);
         end
       end
     end
@@ -545,7 +546,7 @@ module tb_ftab;
   // Control outputs are known and steady once out of reset
   property p_known;
     @(posedge aclk) disable iff (!aresetn) !$isunknown(
-        {init_done, vd_valid, hres_valid, hop_valid, stat_pulse}
+        {init_done, vd_valid, hres_valid, hop_valid, stat_inc}
     );
   endproperty
   a_known :
@@ -571,7 +572,7 @@ module tb_ftab;
 
   // Synchronous reset clears every valid output and the init sweep
   property p_quiet_in_reset;
-    @(posedge aclk) !aresetn |=> !(init_done || vd_valid || hres_valid || hop_valid || |stat_pulse);
+    @(posedge aclk) !aresetn |=> !(init_done || vd_valid || hres_valid || hop_valid || |stat_inc);
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset);
