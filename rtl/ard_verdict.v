@@ -75,7 +75,7 @@ module ard_verdict (
   wire [                  1:0] stat_fwd;
   wire [                  1:0] stat_drop;
   wire [                  1:0] stat_macerr;
-  wire                         stat_log_drop;
+  wire [                  1:0] stat_log_drop;
   reg  [`ARD_STAT_N*INC_W-1:0] stat_fields;
 
   // Port delay lines
@@ -209,7 +209,7 @@ module ard_verdict (
     stat_fields[`ARD_STAT_DROP1*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_drop[1]};
     stat_fields[`ARD_STAT_MACERR0*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_macerr[0]};
     stat_fields[`ARD_STAT_MACERR1*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_macerr[1]};
-    stat_fields[`ARD_STAT_LOG_DROP*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stat_log_drop};
+    stat_fields[`ARD_STAT_LOG_DROP*INC_W+:INC_W] = {{(INC_W - 2) {1'b0}}, stat_log_drop};
   end
 
   assign stat_inc = stat_fields;

@@ -30,7 +30,7 @@ module ard_verdict_log #(
     output wire                   m_axis_log_tlast,
     output wire                   m_axis_log_tvalid,
     input  wire                   m_axis_log_tready,
-    output wire                   log_drop
+    output wire [            1:0] log_drop
 );
 
   localparam DATA_W = `ARD_DATA_W;
@@ -45,8 +45,6 @@ module ard_verdict_log #(
   localparam OUT_DEPTH = 4;
   localparam OUT_AW = 2;
   localparam [OUT_AW:0] OUT_FULL = OUT_DEPTH;
-
-  localparam PENDING_W = 3;
 
   wire [            1:0] meta_valid;
   wire [     META_W-1:0] meta0_data;
@@ -85,9 +83,7 @@ module ard_verdict_log #(
   wire                   data_last;
   wire [     BEAT_W-1:0] issue_beat;
 
-  reg  [  PENDING_W-1:0] drop_pending_reg;
-  reg                    log_drop_reg;
-  wire [    PENDING_W:0] drop_total;
+  reg  [            1:0] log_drop_reg;
 
   // Record stores
   ard_verdict_log_port #(
@@ -209,29 +205,17 @@ module ard_verdict_log #(
       .count  (out_count)
   );
 
-  assign m_axis_log_tdata = out_m_data[0+:DATA_W];
-  assign m_axis_log_tkeep = out_m_data[DATA_W+:KEEP_W];
-  assign m_axis_log_tlast = out_m_data[BEAT_W];
+  assign m_axis_log_tdata  = out_m_data[0+:DATA_W];
+  assign m_axis_log_tkeep  = out_m_data[DATA_W+:KEEP_W];
+  assign m_axis_log_tlast  = out_m_data[BEAT_W];
   assign m_axis_log_tvalid = out_valid && aresetn;
 
-  // Both ports can discard a record in one cycle, so discards are queued and
-  // reported one pulse per cycle.
-  assign drop_total = {1'b0, drop_pending_reg} + {{PENDING_W{1'b0}}, port_drop[0]} +
-      {{PENDING_W{1'b0}}, port_drop[1]};
-
+  // Count discards of both ports
   always @(posedge aclk) begin
     if (!aresetn) begin
-      drop_pending_reg <= {PENDING_W{1'b0}};
-      log_drop_reg     <= 1'b0;
+      log_drop_reg <= 2'd0;
     end else begin
-      log_drop_reg <= drop_total != {(PENDING_W + 1) {1'b0}};
-      if (drop_total == {(PENDING_W + 1) {1'b0}}) begin
-        drop_pending_reg <= {PENDING_W{1'b0}};
-      end else if (drop_total[PENDING_W]) begin
-        drop_pending_reg <= {PENDING_W{1'b1}};
-      end else begin
-        drop_pending_reg <= drop_total[PENDING_W-1:0] - 1'b1;
-      end
+      log_drop_reg <= {1'b0, port_drop[0]} + {1'b0, port_drop[1]};
     end
   end
 

@@ -101,7 +101,7 @@ bind ard_verdict ard_cover_verdict u_ard_cover_verdict (
     .exit0_reason(exit0_verdict[`ARD_VD_RSN_LSB+:`ARD_RSN_W]),
     .exit1_first(exit1_valid && exit1_first),
     .exit1_reason(exit1_verdict[`ARD_VD_RSN_LSB+:`ARD_RSN_W]),
-    .log_drop(stat_log_drop),
+    .log_drop(|stat_log_drop),
     .log_stalled(m_axis_log_tvalid && !m_axis_log_tready),
     .cnt_read_waits       (u_cnt.host_state_reg == u_cnt.HOST_DRAIN &&
                            u_cnt.host_kind_reg == u_cnt.KIND_READ && !u_cnt.drained),

@@ -46,5 +46,7 @@ bind ard_verdict ard_verdict_chk u_ard_verdict_chk (
     .upd_push         ({u_cnt.upd1_push, u_cnt.upd0_push}),
     .upd_ready        ({u_cnt.upd1_ready, u_cnt.upd0_ready}),
     .cnt_forward      (u_cnt.b_low_select_reg[4:1]),
-    .cnt_forward_valid(u_cnt.b_valid_reg)
+    .cnt_forward_valid(u_cnt.b_valid_reg),
+    .log_port_drop    (u_log.port_drop),
+    .log_drop_count   (stat_log_drop)
 );

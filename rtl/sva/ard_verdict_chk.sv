@@ -48,7 +48,9 @@ module ard_verdict_chk (
     input logic [                1:0] upd_push,
     input logic [                1:0] upd_ready,
     input logic [                4:1] cnt_forward,
-    input logic                       cnt_forward_valid
+    input logic                       cnt_forward_valid,
+    input logic [                1:0] log_port_drop,
+    input logic [                1:0] log_drop_count
 );
 
   localparam int L = `ARD_L;
@@ -264,6 +266,12 @@ module ard_verdict_chk (
       log_valid && log_last |-> log_beats inside {1, 2})
   else $error("ard_verdict: log record of %0d beats", log_beats + 1);
 
+  // Every discarded record is counted in the next cycle, both ports together
+  a_log_drop_count :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      1'b1 |=> log_drop_count == 2'($past(log_port_drop[0])) + 2'($past(log_port_drop[1])))
+  else $error("ard_verdict: log discards of the last cycle not counted");
+
   // Coverage
   c_drop_packet :
   cover property (@(posedge clk) disable iff (!aresetn) ring_read[0] ##1 !m_valid[0]);
@@ -292,5 +300,8 @@ module ard_verdict_chk (
 
   c_clear_all :
   cover property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack && cnt_clr_all);
+
+  c_log_drop_both :
+  cover property (@(posedge clk) disable iff (!aresetn) log_drop_count == 2'd2);
 
 endmodule
