@@ -920,7 +920,7 @@ module ard_ftab #(
   wire [          31:0] upd_hit_seen;
   wire [    RULE_W-1:0] upd_hit_rule;
   wire [          31:0] upd_hit_tmo;
-  wire [           4:0] upd_stats;
+  wire [     SLOTS+4:0] upd_stats;
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
   wire [     SLOTS-1:0] view_key_equal;
@@ -1105,7 +1105,9 @@ module ard_ftab #(
   assign vd_rule = (upd_vd_reason == `ARD_RSN_EXCEPTION || upd_vd_reason == `ARD_RSN_NO_POLICY) ?
       `ARD_RULE_NONE : ctx_u[C_RULE+:RULE_W];
 
-  ard_ftab_out u_out (
+  ard_ftab_out #(
+      .WAYS(WAYS)
+  ) u_out (
       .aclk        (aclk),
       .aresetn     (aresetn),
       .op_pkt      (ctx_u[C_PKT]),

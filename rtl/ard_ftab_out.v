@@ -2,7 +2,9 @@
 
 `include "ard_defs.vh"
 
-module ard_ftab_out (
+module ard_ftab_out #(
+    parameter WAYS = `ARD_FT_WAYS
+) (
     input wire aclk,
     input wire aresetn,
 
@@ -19,7 +21,7 @@ module ard_ftab_out (
     input wire [`ARD_RULE_W-1:0] hit_rule,
     input wire [           31:0] hit_tmo,
     input wire [           31:0] now,
-    input wire [            4:0] stats,
+    input wire [     4*WAYS+4:0] stats,
 
     output wire                                   vd_valid,
     output wire                                   vd_port,
@@ -34,7 +36,9 @@ module ard_ftab_out (
     output wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc
 );
 
+  localparam SLOTS = 4 * WAYS;
   localparam INC_W = `ARD_STAT_INC_W;
+  localparam TABLE_CNT_W = $clog2(WAYS + 1);
 
   // Hold the update stage results
   reg                   res_pkt_reg;
@@ -50,6 +54,7 @@ module ard_ftab_out (
   reg [`ARD_RULE_W-1:0] res_rule_reg;
   reg [           31:0] res_tmo_reg;
   reg [            4:0] res_stats_reg;
+  reg [      SLOTS-1:0] res_removed_reg;
 
   always @(posedge aclk) begin
     res_port_reg   <= port;
@@ -63,28 +68,47 @@ module ard_ftab_out (
     res_rule_reg   <= hit_rule;
     res_tmo_reg    <= hit_tmo;
     if (!aresetn) begin
-      res_pkt_reg   <= 1'b0;
-      res_host_reg  <= 1'b0;
+      res_pkt_reg <= 1'b0;
+      res_host_reg <= 1'b0;
       res_stats_reg <= 5'd0;
+      res_removed_reg <= {SLOTS{1'b0}};
     end else begin
-      res_pkt_reg   <= op_pkt;
-      res_host_reg  <= op_host;
-      res_stats_reg <= stats;
+      res_pkt_reg     <= op_pkt;
+      res_host_reg    <= op_host;
+      res_stats_reg   <= stats[4:0];
+      res_removed_reg <= stats[5+:SLOTS];
     end
   end
 
   // Take the age of a found entry, empty fields otherwise
-  reg                   age_pkt_reg;
-  reg                   age_host_reg;
-  reg                   age_port_reg;
-  reg [ `ARD_SEQ_W-1:0] age_seq_reg;
-  reg [  `ARD_VD_W-1:0] age_vd_reg;
-  reg [  `ARD_CS_W-1:0] age_status_reg;
-  reg [  `ARD_ST_W-1:0] age_state_reg;
-  reg [           31:0] age_age_reg;
-  reg [`ARD_RULE_W-1:0] age_rule_reg;
-  reg [           31:0] age_tmo_reg;
-  reg [            4:0] age_stats_reg;
+  reg                         age_pkt_reg;
+  reg                         age_host_reg;
+  reg                         age_port_reg;
+  reg     [   `ARD_SEQ_W-1:0] age_seq_reg;
+  reg     [    `ARD_VD_W-1:0] age_vd_reg;
+  reg     [    `ARD_CS_W-1:0] age_status_reg;
+  reg     [    `ARD_ST_W-1:0] age_state_reg;
+  reg     [             31:0] age_age_reg;
+  reg     [  `ARD_RULE_W-1:0] age_rule_reg;
+  reg     [             31:0] age_tmo_reg;
+  reg     [              4:0] age_stats_reg;
+  reg     [4*TABLE_CNT_W-1:0] age_removed_reg;
+
+  // Count the ways a scanner step reclaims, table by table
+  reg     [4*TABLE_CNT_W-1:0] table_removed;
+  integer                     table_index;
+  integer                     way;
+
+  always @* begin
+    table_removed = {(4 * TABLE_CNT_W) {1'b0}};
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      for (way = 0; way < WAYS; way = way + 1) begin
+        table_removed[table_index*TABLE_CNT_W+:TABLE_CNT_W] =
+            table_removed[table_index*TABLE_CNT_W+:TABLE_CNT_W] +
+            {{(TABLE_CNT_W - 1) {1'b0}}, res_removed_reg[table_index*WAYS+way]};
+      end
+    end
+  end
 
   always @(posedge aclk) begin
     age_port_reg   <= res_port_reg;
@@ -96,13 +120,15 @@ module ard_ftab_out (
     age_rule_reg   <= res_hit_reg ? res_rule_reg : `ARD_RULE_NONE;
     age_tmo_reg    <= res_hit_reg ? res_tmo_reg : 32'd0;
     if (!aresetn) begin
-      age_pkt_reg   <= 1'b0;
-      age_host_reg  <= 1'b0;
+      age_pkt_reg <= 1'b0;
+      age_host_reg <= 1'b0;
       age_stats_reg <= 5'd0;
+      age_removed_reg <= {(4 * TABLE_CNT_W) {1'b0}};
     end else begin
-      age_pkt_reg   <= res_pkt_reg;
-      age_host_reg  <= res_host_reg;
-      age_stats_reg <= res_stats_reg;
+      age_pkt_reg     <= res_pkt_reg;
+      age_host_reg    <= res_host_reg;
+      age_stats_reg   <= res_stats_reg;
+      age_removed_reg <= table_removed;
     end
   end
 
@@ -117,7 +143,20 @@ module ard_ftab_out (
   reg [           31:0] out_age_reg;
   reg [`ARD_RULE_W-1:0] out_rule_reg;
   reg [           31:0] out_tmo_reg;
-  reg [            4:0] out_stats_reg;
+  reg [            3:0] out_stats_reg;
+  reg [      INC_W-1:0] out_removed_reg;
+
+  // Add the tables and the single removals
+  reg [      INC_W-1:0] removed_total;
+
+  always @* begin
+    removed_total = {{(INC_W - 1) {1'b0}}, age_stats_reg[4]};
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      removed_total = removed_total + {
+        {(INC_W - TABLE_CNT_W) {1'b0}}, age_removed_reg[table_index*TABLE_CNT_W+:TABLE_CNT_W]
+      };
+    end
+  end
 
   always @(posedge aclk) begin
     out_port_reg   <= age_port_reg;
@@ -129,13 +168,15 @@ module ard_ftab_out (
     out_rule_reg   <= age_rule_reg;
     out_tmo_reg    <= age_tmo_reg;
     if (!aresetn) begin
-      out_pkt_reg   <= 1'b0;
-      out_host_reg  <= 1'b0;
-      out_stats_reg <= 5'd0;
+      out_pkt_reg <= 1'b0;
+      out_host_reg <= 1'b0;
+      out_stats_reg <= 4'd0;
+      out_removed_reg <= {INC_W{1'b0}};
     end else begin
-      out_pkt_reg   <= age_pkt_reg;
-      out_host_reg  <= age_host_reg;
-      out_stats_reg <= age_stats_reg;
+      out_pkt_reg     <= age_pkt_reg;
+      out_host_reg    <= age_host_reg;
+      out_stats_reg   <= age_stats_reg[3:0];
+      out_removed_reg <= removed_total;
     end
   end
 
@@ -159,7 +200,7 @@ module ard_ftab_out (
     stat_fields[`ARD_STAT_COLLISION*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[1]};
     stat_fields[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[2]};
     stat_fields[`ARD_STAT_INSERT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[3]};
-    stat_fields[`ARD_STAT_REMOVE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[4]};
+    stat_fields[`ARD_STAT_REMOVE*INC_W+:INC_W] = out_removed_reg;
   end
 
   assign stat_inc = stat_fields;

@@ -147,7 +147,7 @@ module ard_ftab_upd #(
     output wire [           31:0] hit_seen,
     output wire [`ARD_RULE_W-1:0] hit_rule,
     output wire [           31:0] hit_tmo,
-    output wire [            4:0] stats,
+    output wire [     4*WAYS+4:0] stats,
 
     // Way flags of the update stage, for the checker
     output wire [4*WAYS-1:0] view_key_equal,
@@ -613,7 +613,7 @@ module ard_ftab_upd #(
   assign target_way  = do_place ? place_way : hit_way;
 
   // Write enables and the facts the operations behind take
-  reg scan_removed;
+  reg [SLOTS-1:0] scan_removed;
 
   always @* begin
     wr_way = entry_write ? target_way : {SLOTS{1'b0}};
@@ -621,9 +621,8 @@ module ard_ftab_upd #(
       wr_wen[table_index] = (op_scan && op_access) || |wr_way[table_index*WAYS+:WAYS];
     end
     wr_entry = new_entry;
-    scan_removed = 1'b0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      scan_removed = scan_removed || (view_image[slot*FE_W+`ARD_FE_VALID_LSB] && !live_now[slot]);
+      scan_removed[slot] = view_image[slot*FE_W+`ARD_FE_VALID_LSB] && !live_now[slot];
     end
 
     wr_end    = 2'b00;
@@ -648,7 +647,12 @@ module ard_ftab_upd #(
   assign wr_created = do_new;
   assign wr_host = do_host;
   assign stats = {
-    st_remove || (wr_scan && scan_removed), st_insert, st_out_of_state, st_collision, st_exception
+    scan_removed & {SLOTS{wr_scan}},
+    st_remove,
+    st_insert,
+    st_out_of_state,
+    st_collision,
+    st_exception
   };
 
 endmodule
