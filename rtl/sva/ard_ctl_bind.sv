@@ -51,5 +51,11 @@ bind ard_ctl ard_ctl_chk u_ard_ctl_chk (
     .cnt_clr_ack   (cnt_clr_ack),
     .irq_status    (irq_status_reg),
     .irq_enable    (irq_enable_reg),
-    .irq           (irq)
+    .irq           (irq),
+    .wr_commit     (wr_commit),
+    .wr_word       (wr_word),
+    .stat_inc_slot (stat_inc_slot),
+    .stat_inc_ftab (stat_inc_ftab),
+    .stat_inc_verdict(stat_inc_verdict),
+    .stat_value    (stat_reg)
 );

@@ -60,7 +60,14 @@ module ard_ctl_chk (
 
     input logic [5:0] irq_status,
     input logic [5:0] irq_enable,
-    input logic       irq
+    input logic       irq,
+
+    input logic                                  wr_commit,
+    input logic [                           9:0] wr_word,
+    input logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_slot,
+    input logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_ftab,
+    input logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_verdict,
+    input logic [            32*`ARD_STAT_N-1:0] stat_value
 );
 
   // Outstanding transfers and commands
@@ -309,6 +316,29 @@ module ard_ctl_chk (
       irq_enable
   )))
   else $error("ard_ctl: irq does not follow IRQ_STATUS and IRQ_ENABLE");
+
+  // Each statistic adds every event of the three sources, and a clear keeps
+  // the events of its own cycle
+  localparam logic [9:0] WORD_STAT = 10'h100;
+
+  logic [32*`ARD_STAT_N-1:0] stat_expect;
+  logic                      stat_expect_valid;
+
+  always @(posedge aclk) begin
+    stat_expect_valid <= aresetn;
+    for (int index = 0; index < `ARD_STAT_N; index++) begin
+      stat_expect[32*index+:32] <=
+          (wr_commit && wr_word == WORD_STAT + 10'(index) ? 32'd0 : stat_value[32*index+:32]) +
+          32'(stat_inc_slot[`ARD_STAT_INC_W*index+:`ARD_STAT_INC_W]) +
+          32'(stat_inc_ftab[`ARD_STAT_INC_W*index+:`ARD_STAT_INC_W]) +
+          32'(stat_inc_verdict[`ARD_STAT_INC_W*index+:`ARD_STAT_INC_W]);
+    end
+  end
+
+  a_stat_count :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      stat_expect_valid |-> stat_value == stat_expect)
+  else $error("ard_ctl: a statistic differs from the sum of its increments");
 
   // Coverage
   c_write_back_to_back :
