@@ -55,8 +55,8 @@ module ard_verdict (
   localparam RULE_W = `ARD_RULE_W;
   localparam INC_W = `ARD_STAT_INC_W;
 
-  // Per-packet byte count, wide enough for any frame the MACs pass
-  localparam LEN_W = 24;
+  // Per-packet byte count, as wide as the low half of a byte counter
+  localparam LEN_W = 32;
 
   wire                         exit0_valid;
   wire                         exit0_first;

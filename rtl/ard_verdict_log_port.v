@@ -4,7 +4,7 @@
 
 module ard_verdict_log_port #(
     parameter PORT  = 0,
-    parameter LEN_W = 24
+    parameter LEN_W = 32
 ) (
     input  wire                               aclk,
     input  wire                               aresetn,

@@ -3,7 +3,7 @@
 `include "ard_defs.vh"
 
 module ard_verdict_port #(
-    parameter LEN_W = 24
+    parameter LEN_W = 32
 ) (
     input  wire                   aclk,
     input  wire                   aresetn,
