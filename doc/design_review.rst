@@ -6,8 +6,8 @@ had only the requirements and the plan, and they reported only faults
 they could show with a failing case. Each row below gives that case,
 its severity, the fix now in the design, and the test or run that covers
 it. The rows marked R2 come from a second reading of the plan against
-the requirements, in which nothing was run, and RV-1 from a reading of
-the RTL against the interface specification.
+the requirements, in which nothing was run, and the RV rows from
+readings of the RTL against the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -159,3 +159,41 @@ the RTL against the interface specification.
      - The salts can be written only until the first command push after
        reset, when the table is still empty. Later writes are refused.
      - ``test-ovlctl`` (salt write refused after a command)
+   * - RV-2
+     - Two expired entries sit in the buckets of one scan index, and one
+       scanner step reclaims both. REMOVE grows by 1 instead of 2,
+       because the flow table reported one pulse per operation.
+     - medium
+     - Each unit reports a count per statistic and cycle, and the control
+       block adds all three sources. The flow table counts every way
+       that a scanner step reclaims (0 to 32), in its output stages.
+     - ``test-review_stats``; ``test-ftab-unit`` (sum of the increments
+       against the model)
+   * - RV-3
+     - Both ports discard a log record in every cycle of a burst longer
+       than 7 cycles (denied single-beat frames above line rate, log
+       stores full). LOG_DROP falls short by the cycles beyond 7, because
+       the discards went through a queue of 7 pending pulses.
+     - medium
+     - The log reports 0, 1 or 2 discards per cycle, and the statistic
+       adds them. The queue is gone.
+     - ``test-review_stats``; the verdict unit's checker asserts that
+       each cycle's discards are counted in the next cycle
+   * - RV-4
+     - Both ports discard a record in cycle t, and a clear of LOG_DROP
+       takes effect in the cycle that the second, queued discard reached
+       the counter. LOG_DROP reads 1 after the clear although both
+       discards came before it.
+     - low
+     - As for RV-3. A clear keeps only the events of its own cycle.
+     - The verdict and control checkers (the clear rule and the
+       one-cycle count), run by ``test-slotvd``, ``test-ovlctl`` and the
+       top-level tests
+   * - RV-5
+     - A frame of 16 MiB or more wraps the 24-bit per-packet byte count,
+       so its rule's byte counter is short by a multiple of 16 MiB.
+     - low
+     - The per-packet count is 32 bits wide, as wide as the low half of
+       the byte counter, and the specification states the modulo 2^32
+       rule.
+     - Not run. Such a frame takes over a millisecond of port time.

@@ -1041,15 +1041,25 @@ The timeout registers reset to 120,000,000 (SYN_SENT), 60,000,000
      - Packets the state machine rejected
    * - 13
      - LOG_DROP
-     - Log records discarded
+     - Log records discarded, two in one cycle when both ports discard
    * - 14
      - INSERT
      - Entries created by packets or host inserts
    * - 15
      - REMOVE
-     - Operations that removed entries (RST, revalidation, delete or a
-       scanner step); a scanner step that removes several entries counts
-       once
+     - Entries taken out of the flow table, as listed below
+
+REMOVE counts entries, not operations. An in-window RST, a packet that
+fails revalidation and a FLOW_DELETE that finds its key each add one. A
+scanner step adds every expired or flushed entry that it reclaims, from
+0 to 32 (the four buckets of its index, 8 ways each). An insert that
+reuses the way of an expired or flushed entry that the scanner has not
+reclaimed yet adds nothing to REMOVE, and that entry is never counted
+later.
+
+Every event is counted, however many meet in one cycle. A write that
+clears a statistic sets it to the number of events of the write's own
+cycle.
 
 Table window
 ~~~~~~~~~~~~
@@ -1169,7 +1179,8 @@ Counters
 Rule ids 0 to 4,351 have a 64-bit packet counter and a 64-bit byte
 counter. Every packet whose verdict carries the rule id is counted,
 forwarded or dropped, when its last beat leaves, with its frame length
-in bytes. A CNT_RULE snapshot includes every packet whose last beat
+in bytes. A frame of 4 GiB or more adds its length modulo 2^32.
+A CNT_RULE snapshot includes every packet whose last beat
 left before the write was accepted, and a packet leaving during the
 write is included wholly or not at all. A CNT_CLEAR with ALL sweeps
 every counter in at least 4,352 cycles, and a packet leaving during the
@@ -1249,8 +1260,7 @@ Interrupts
 
 ``irq`` is a register that follows IRQ_STATUS & IRQ_ENABLE one cycle
 later. An event in the same cycle as a write that clears its status bit
-leaves the bit set, and a statistics event in the cycle of a write that
-clears the counter leaves it at 1. CMD_DONE
+leaves the bit set. CMD_DONE
 is set when a completion is queued, COMMIT_DONE when a commit completes,
 LOG_OVERFLOW when a record is discarded, KEY_OVERRUN and COLLISION with
 their statistics, and CMD_ERROR when a completion carries BAD_CMD,

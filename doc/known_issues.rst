@@ -59,19 +59,10 @@ Table fills
    phase-0 port table of 65,536 entries takes about 196,000 cycles. The
    specification allows it, but policy loads dominate the test time.
 
-REMOVE statistic
-   The flow table pulses REMOVE once per operation, so a scanner step
-   that removes several entries counts once. The specification now says
-   so, but the count is not a count of entries.
-
-Log discard count
-   Log discards are counted through a queue of up to 7 pending pulses.
-   Two discards in every cycle, which needs overrun-rate traffic on both
-   ports, would saturate it and undercount LOG_DROP.
-
 Byte counts
-   The per-packet byte count that feeds the per-rule counters is 24 bits
-   wide, so a frame over 16 MiB would wrap.
+   The per-packet byte count that feeds the per-rule counters is 32 bits
+   wide, so a frame of 4 GiB or more adds its length modulo 2^32, as the
+   specification states.
 
 Label RAM reads past the end
    The structural check warns that the label node RAMs, whose depths
