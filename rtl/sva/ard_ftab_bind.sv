@@ -56,5 +56,6 @@ bind ard_ftab ard_ftab_chk #(
     .wb_wen(wb_wen),
     .wb_index(wb_index),
     .wb_image(wb_image),
-    .wb_way(wb_way)
+    .wb_way(wb_way),
+    .remove_inc(stat_inc[`ARD_STAT_REMOVE*`ARD_STAT_INC_W+:`ARD_STAT_INC_W])
 );

@@ -60,7 +60,10 @@ module ard_ftab_chk #(
     input logic [                 3:0] wb_wen,
     input logic [ 4*`ARD_FT_BKT_W-1:0] wb_index,
     input logic [4*WAYS*`ARD_FE_W-1:0] wb_image,
-    input logic [          4*WAYS-1:0] wb_way
+    input logic [          4*WAYS-1:0] wb_way,
+
+    // REMOVE statistic
+    input logic [`ARD_STAT_INC_W-1:0] remove_inc
 );
 
   localparam int FE_W = `ARD_FE_W;
@@ -88,6 +91,29 @@ module ard_ftab_chk #(
       end
     end
   end
+
+  // Count the valid entries that this cycle's writes clear
+  logic [7:0] cleared_now;
+
+  always_comb begin
+    cleared_now = '0;
+    if (aresetn && !init_busy) begin
+      for (int t = 0; t < 4; t++) begin
+        if (ram_wr_en[t]) begin
+          for (int w = 0; w < WAYS; w++) begin
+            cleared_now += 8'(shadow[t][ram_wr_addr[t*IDX_W+:IDX_W]][w*FE_W+`ARD_FE_VALID_LSB] &&
+                              !ram_wr_data[(t*WAYS+w)*FE_W+`ARD_FE_VALID_LSB]);
+          end
+        end
+      end
+    end
+  end
+
+  // REMOVE counts every cleared entry, two cycles after the write
+  a_remove_count :
+  assert property (@(posedge aclk) disable iff (!aresetn) 8'(remove_inc) == $past(cleared_now, 2))
+  else
+    $error("ard_ftab: REMOVE %0d, but %0d entries were cleared", remove_inc, $past(cleared_now, 2));
 
   // The buckets the update stage should see: the shadow plus the write one ahead
   logic [4*BK_W-1:0] expected_view;
