@@ -62,12 +62,12 @@ module ard_ctl_chk (
     input logic [5:0] irq_enable,
     input logic       irq,
 
-    input logic                                  wr_commit,
-    input logic [                           9:0] wr_word,
+    input logic                                   wr_commit,
+    input logic [                            9:0] wr_word,
     input logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_slot,
     input logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_ftab,
     input logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_verdict,
-    input logic [            32*`ARD_STAT_N-1:0] stat_value
+    input logic [             32*`ARD_STAT_N-1:0] stat_value
 );
 
   // Outstanding transfers and commands

@@ -268,8 +268,11 @@ module ard_verdict_chk (
 
   // Every discarded record is counted in the next cycle, both ports together
   a_log_drop_count :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      1'b1 |=> log_drop_count == 2'($past(log_port_drop[0])) + 2'($past(log_port_drop[1])))
+  assert property (@(posedge clk) disable iff (!aresetn) 1'b1 |=> log_drop_count == 2'($past(
+      log_port_drop[0]
+  )) + 2'($past(
+      log_port_drop[1]
+  )))
   else $error("ard_verdict: log discards of the last cycle not counted");
 
   // Coverage
