@@ -167,8 +167,9 @@ readings of the RTL against the interface specification.
      - Each unit reports a count per statistic and cycle, and the control
        block adds all three sources. The flow table counts every way
        that a scanner step reclaims (0 to 32), in its output stages.
-     - ``test-review_stats``; ``test-ftab-unit`` (sum of the increments
-       against the model)
+     - ``test-review_stats``; the flow-table checker asserts that
+       REMOVE counts every entry that the RAM writes clear, run by
+       ``test-ftab-unit``
    * - RV-3
      - Both ports discard a log record in every cycle of a burst longer
        than 7 cycles (denied single-beat frames above line rate, log
