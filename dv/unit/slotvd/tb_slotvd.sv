@@ -309,6 +309,9 @@ module tb_slotvd;
   int unsigned log_skipped;
   int unsigned packets_sent;
   logic [RULE_W-1:0] pair_rule;
+  bit pair_forward = 1'b1;
+  bit log_hold = 1'b0;
+  int unsigned double_discards;
   logic [DATA_W-1:0] log_beats[$];
   logic [KEEP_W-1:0] log_keeps[$];
 
@@ -401,7 +404,7 @@ module tb_slotvd;
         for (int port = 0; port < 2; port++) begin
           sending[port] = new_packet(port, MODE_BURST);
           sending[port].rule = pair_rule;
-          sending[port].forward = 1'b1;
+          sending[port].forward = pair_forward;
           sending[port].macerr = 1'b0;
           send_beat[port] = 0;
           sending[port].entry = next;
@@ -528,6 +531,9 @@ module tb_slotvd;
       for (int index = 0; index < `ARD_STAT_N; index++) begin
         seen_stat[index] += int'(stat_slot[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W]) +
             int'(stat_verdict[index*`ARD_STAT_INC_W+:`ARD_STAT_INC_W]);
+      end
+      if (stat_verdict[`ARD_STAT_LOG_DROP*`ARD_STAT_INC_W+:`ARD_STAT_INC_W] == 2) begin
+        double_discards++;
       end
 
       // Host counter requests
@@ -757,7 +763,9 @@ module tb_slotvd;
 
   // Random log backpressure while traffic runs
   always @(posedge aclk) begin
-    if (mode != MODE_IDLE) begin
+    if (log_hold) begin
+      log_tready <= 1'b0;
+    end else if (mode != MODE_IDLE) begin
       log_tready <= $urandom_range(0, 3) != 0;
     end else begin
       log_tready <= 1'b1;
@@ -832,6 +840,25 @@ module tb_slotvd;
       run_cycles(2 * L);
       read_counter(13'd2, value);
     end
+
+    // Denied pairs with the log stalled, so both ports discard in one cycle
+    $display("slotvd: both ports discard log records together");
+    run_cycles(2 * L);
+    log_hold = 1'b1;
+    pair_forward = 1'b0;
+    pair_rule = 13'd3;
+    for (int round = 0; round < 28; round++) begin
+      mode = MODE_PAIR;
+      run_cycles(4);
+    end
+    run_cycles(L + 20);
+    log_hold = 1'b0;
+    pair_forward = 1'b1;
+    run_cycles(200);
+    if (double_discards == 0) begin
+      fail("no cycle counted two log discards");
+    end
+    $display("slotvd: %0d cycles with two log discards", double_discards);
 
     // Drain and read back
     $display("slotvd: drain and read every rule");
