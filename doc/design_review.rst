@@ -178,7 +178,8 @@ readings of the RTL against the interface specification.
      - medium
      - The log reports 0, 1 or 2 discards per cycle, and the statistic
        adds them. The queue is gone.
-     - ``test-review_stats``; the verdict unit's checker asserts that
+     - ``test-review_stats``; ``test-slotvd`` (both ports discarding
+       in the same cycles), where the verdict unit's checker asserts that
        each cycle's discards are counted in the next cycle
    * - RV-4
      - Both ports discard a record in cycle t, and a clear of LOG_DROP
