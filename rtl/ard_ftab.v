@@ -46,7 +46,7 @@ module ard_ftab #(
     output wire [`ARD_RULE_W-1:0] hres_rule,
     output wire [           31:0] hres_timeout,
 
-    output wire [`ARD_STAT_N-1:0] stat_pulse
+    output wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc
 );
 
   `include "ard_ftab_fields.vh"
@@ -360,7 +360,7 @@ module ard_ftab #(
   wire [          31:0] upd_hit_seen;
   wire [    RULE_W-1:0] upd_hit_rule;
   wire [          31:0] upd_hit_tmo;
-  wire [           4:0] upd_stats;
+  wire [     SLOTS+4:0] upd_stats;
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
   wire [     SLOTS-1:0] view_key_equal;
@@ -549,7 +549,9 @@ module ard_ftab #(
   assign vd_rule = (upd_vd_reason == `ARD_RSN_EXCEPTION || upd_vd_reason == `ARD_RSN_NO_POLICY) ?
       `ARD_RULE_NONE : ctx_u[C_RULE+:RULE_W];
 
-  ard_ftab_out u_out (
+  ard_ftab_out #(
+      .WAYS(WAYS)
+  ) u_out (
       .aclk        (aclk),
       .aresetn     (aresetn),
       .op_pkt      (ctx_u[C_PKT]),
@@ -575,7 +577,7 @@ module ard_ftab #(
       .hres_age    (hres_age),
       .hres_rule   (hres_rule),
       .hres_timeout(hres_timeout),
-      .stat_pulse  (stat_pulse)
+      .stat_inc    (stat_inc)
   );
 
 endmodule

@@ -58,5 +58,6 @@ bind ard_ftab ard_ftab_chk #(
     .wb_index(wb_index),
     .wb_image(wb_image),
     .wb_way(wb_way),
-    .wb_scan(wb_scan)
+    .wb_scan(wb_scan),
+    .remove_inc(stat_inc[`ARD_STAT_REMOVE*`ARD_STAT_INC_W+:`ARD_STAT_INC_W])
 );
