@@ -11,25 +11,7 @@ Each such entry starts with the test name, as it stands in
 Failing tests
 -------------
 
-``review_stats``
-   Two statistics count short on the current RTL. A scanner step that
-   reclaims several expired or flushed entries of one bucket index adds
-   one to REMOVE instead of one per entry (5 entries gave 1, the model 5,
-   both after expiry and after a flush). During a 30-cycle burst in which
-   both ports discard a log record in every cycle, LOG_DROP falls short
-   by the cycles beyond the first 7 (83 counted, 106 records discarded),
-   and a clear of LOG_DROP accepted 2 cycles after both ports discarded a
-   record leaves it at 1, where 0 or 2 is expected. The statistics fix of
-   the RTL covers all three, and the test passes with it merged.
-
-``ftab-unit``
-   The reference model now adds every entry that an operation removes to
-   REMOVE, up to 32 for one scanner step, as the specification asks. The
-   flow table still reports one removal per operation, so the sequences
-   ``bucket`` (REMOVE 11 expected, 6 seen) and ``expiry`` (18 expected, 5
-   seen) fail their statistics check. The test is expected to pass once
-   the statistics fix of the RTL, with the testbench counting the flow
-   table's per-cycle increment, is merged.
+No test is known to fail.
 
 Flows not yet available
 -----------------------
