@@ -1452,6 +1452,15 @@ static void seq_random(ftab_gen *g)
     random_traffic(g, &p, 150000);
 }
 
+/* The same traffic over a tenth of the time, for quick runs */
+static void seq_short(ftab_gen *g)
+{
+    population p;
+
+    random_population(g, &p);
+    random_traffic(g, &p, 20000);
+}
+
 /* Reset in the middle of random traffic (the bench cuts the sequence),
  * then the same keys after the init sweep: every lookup must miss */
 
@@ -1516,6 +1525,7 @@ const ftab_seq ftab_sequences[] = {
     {"scan", 0x7363616eull, short_timeouts, seq_scan, 0},
     {"reset", RESET_SEED, NULL, seq_reset, 25000},
     {"after_reset", RESET_SEED, NULL, seq_after_reset, 0},
+    {"short", 0x73686f72ull, NULL, seq_short, 0},
 };
 
 const unsigned ftab_sequence_count =

@@ -34,12 +34,19 @@ $(FTAB_TB_BUILD)/%.o: $(FTAB_TB_DIR)/%.c $(FTAB_TB_HDR)
 # The simulator build does not track the library, so a new library
 # removes the old executable to force a link
 $(FTAB_TB_LIB): $(FTAB_TB_OBJ)
-	rm -f $@ $(BUILD)/ftab-unit/Vtb_ftab
+	rm -f $@ $(BUILD)/ftab-unit/Vtb_ftab $(BUILD)/ftab-quick/Vtb_ftab
 	ar rcs $@ $^
 
 # All sequences in Verilator, or the ones named by FTAB_SEQUENCE
 $(eval $(call verilator_test,ftab-unit,tb_ftab,$(FTAB_TB_LIST),$(abspath $(FTAB_TB_LIB)),$$(FTAB_TB_VFLAGS),+sequence=$$(FTAB_SEQUENCE)))
 test-ftab-unit: $(FTAB_TB_LIB)
+
+# Short sequences, built without optimization so that a changed copy of
+# the RTL builds in about a minute. The mutation flow runs the flow-table
+# and state rows against it.
+FTAB_QUICK_SEQUENCES ?= basic,adjacent,bucket,wrap,host,short
+$(eval $(call verilator_test,ftab-quick,tb_ftab,$(FTAB_TB_LIST),$(abspath $(FTAB_TB_LIB)),-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0,+sequence=$$(FTAB_QUICK_SEQUENCES)))
+test-ftab-quick: $(FTAB_TB_LIB)
 
 # One sequence in the four-state simulator, RAMs starting random
 $(eval $(call four_state_test,ftab-unit-4state,tb_ftab,$(FTAB_TB_LIST),$(FTAB_TB_SRC),$(FTAB_TB_INCLUDES),+sequence=adjacent))
