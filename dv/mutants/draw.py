@@ -8,7 +8,6 @@ import re
 import shutil
 import subprocess
 import sys
-import textwrap
 
 UNITS = ["parse", "slot", "label", "rfc", "ovl", "hash", "ftab", "state",
          "age", "verdict", "ctl"]
@@ -22,9 +21,9 @@ UNIT_TESTS = {
     "rfc": "test-rfc",
     "ovl": "test-ovlctl",
     "ctl": "test-ovlctl",
-    "hash": "test-ftab-unit",
-    "ftab": "test-ftab-unit",
-    "state": "test-ftab-unit",
+    "hash": "test-ftab-quick",
+    "ftab": "test-ftab-quick",
+    "state": "test-ftab-quick",
     "age": "test-ftab_age",
 }
 
@@ -42,35 +41,6 @@ CONTROL_WORDS = {"state", "st", "valid", "vld", "ready", "rdy", "en", "wen",
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
            "test", "draw", "status"]
 
-HEADER = (
-    "Mutation table of deliberate test bugs. Each row is a one-line fault "
-    "that the mutation flow applies to a copy of the RTL in the build "
-    "folder, never to the shipped files, and runs against the named test.",
-    "Rows are drawn by dv/mutants/draw.py with shuf over the eligible lines "
-    "of the units' RTL, half in control logic and half in the datapath. A "
-    "line is eligible when it holds logic that one of the operators can "
-    "change. Comments, blank lines, preprocessor lines, declarations "
-    "without an assignment, parameters, loop headers and plain port "
-    "connections are not eligible. A line is control when it is, or "
-    "continues, an if condition or a case selector, or when it drives a "
-    "signal whose name has one of these parts: {words}. Every other line "
-    "is datapath.",
-    "The random source of shuf is a fixed function of the seed {seed}, and "
-    "each line's operator and place are picked by a hash of the seed and "
-    "the line. The test column names the make target expected to catch "
-    "the fault.",
-    "Operators: {operators}.",
-    "Status is open (not judged yet), killed, equivalent (proved, with the "
-    "method) or waived (with the reason). The draw column says whether the "
-    "row came from the main draw or from a second draw restricted to one "
-    "unit. Rows are only ever added, and a row is removed only when it "
-    "does not build or its line is gone.",
-)
-
-PREPROCESSOR = re.compile(
-    r"^`(include|define|undef|ifdef|ifndef|elsif|else|endif|timescale|"
-    r"default_nettype|resetall)\b")
-
 TOKEN = re.compile(r"""
     (?P<space>\s+)
   | (?P<string>"[^"]*")
@@ -81,268 +51,172 @@ TOKEN = re.compile(r"""
         |[-+*/%&|^~!<>?:()\[\]{},;=@\#.])
 """, re.VERBOSE)
 
-OPERAND_END = {"ident", "number", "macro"}
+PRECEDENCE = {"||": 1, "&&": 2, "|": 3, "^": 4, "~^": 4, "^~": 4, "&": 5,
+              "==": 6, "!=": 6, "===": 6, "!==": 6, "<": 7, "<=": 7, ">": 7,
+              ">=": 7, "<<": 8, ">>": 8, "<<<": 8, ">>>": 8, "+": 9, "-": 9,
+              "*": 10, "/": 10, "%": 10}
+
+PREPROCESSOR = re.compile(
+    r"`(include|define|undef|ifdef|ifndef|elsif|else|endif|timescale|"
+    r"default_nettype|resetall)\b")
+
+NOT_INSTANCES = {"if", "case", "casez", "casex", "for", "while", "always",
+                 "assign", "begin", "end", "else", "wire", "reg", "input",
+                 "output", "generate", "initial"}
 
 
 def log(message):
     print(f"draw: {message}", flush=True)
 
 
-def tokenize(text, offset=0):
+def tokenize(text, offset):
     tokens = []
     position = 0
     while position < len(text):
         match = TOKEN.match(text, position)
         if not match:
-            tokens.append(("other", text[position], offset + position,
-                           offset + position + 1))
             position += 1
             continue
-        kind = match.lastgroup
-        if kind != "space":
-            tokens.append((kind, match.group(), offset + match.start(),
-                           offset + match.end()))
+        if match.lastgroup != "space":
+            tokens.append((match.lastgroup, match.group(),
+                           offset + match.start(), offset + match.end()))
         position = match.end()
     return tokens
 
 
-def strip_comments(lines):
-    """Blank out comments, keeping every column in place."""
-    code = []
-    in_block = False
-    for line in lines:
-        out = []
-        index = 0
-        in_string = False
-        while index < len(line):
-            pair = line[index:index + 2]
-            char = line[index]
-            if in_block:
-                if pair == "*/":
-                    in_block = False
-                    out.append("  ")
-                    index += 2
-                else:
-                    out.append(" ")
-                    index += 1
-            elif in_string:
-                out.append(char)
-                in_string = char != '"'
-                index += 1
-            elif pair == "//":
-                out.append(" " * (len(line) - index))
-                break
-            elif pair == "/*":
-                in_block = True
-                out.append("  ")
-                index += 2
-            else:
-                in_string = char == '"'
-                out.append(char)
-                index += 1
-        code.append("".join(out).rstrip())
-    return code
+def depth(text):
+    return sum((char in "([{") - (char in ")]}") for char in text)
 
 
-def depth_change(text):
-    depth = 0
-    for char in text:
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            depth -= 1
-    return depth
+def close_paren(text, start):
+    level = 0
+    for index in range(start, len(text)):
+        level += (text[index] == "(") - (text[index] == ")")
+        if level == 0:
+            return index
+    return None
 
 
 def find_assignment(text):
     """Position and length of the assignment operator at depth 0."""
-    depth = 0
-    index = 0
-    while index < len(text):
-        char = text[index]
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            depth -= 1
-        elif depth == 0 and text.startswith("<=", index):
+    level = 0
+    for index, char in enumerate(text):
+        level += (char in "([{") - (char in ")]}")
+        if level or char not in "=<":
+            continue
+        if text.startswith("<=", index):
             return index, 2
-        elif depth == 0 and char == "=":
-            before = text[index - 1] if index else ""
-            after = text[index + 1] if index + 1 < len(text) else ""
-            if before not in "=!<>" and after != "=":
-                return index, 1
-        index += 1
+        if (char == "=" and (index == 0 or text[index - 1] not in "=!<>")
+                and not text.startswith("==", index)):
+            return index, 1
     return None
 
 
-def close_paren(text, start):
-    """Index of the parenthesis that closes the one at start, or None."""
-    depth = 0
-    for index in range(start, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index
-    return None
+def target_words(target):
+    macro = re.match(r"\s*`(\w+)\s*\(\s*(\w+)", target)
+    name, field = (macro.group(2), macro.group(1)) if macro else (
+        re.match(r"\s*\{?\s*(\w*)", target).group(1), "")
+    return name, field.lower()
 
 
-def base_name(target):
-    target = target.strip()
-    macro = re.match(r"`(\w+)\s*\(\s*(\w+)", target)
-    if macro:
-        return macro.group(2), macro.group(1).lower()
-    name = re.match(r"\{?\s*(\w+)", target)
-    return (name.group(1), "") if name else ("", "")
+def is_control(target):
+    name, field = target_words(target)
+    words = set(re.split(r"_+", name.lower()) + re.split(r"_+", field))
+    return bool((words - {"reg", "next", "q", "d"}) & CONTROL_WORDS)
 
 
-def is_control_name(target):
-    name, field = base_name(target)
-    words = set(re.split(r"_+", name.lower())) | set(re.split(r"_+", field))
-    words -= {"reg", "next", "q", "d"}
-    return bool(words & CONTROL_WORDS)
-
-
-def declared_widths(code):
-    """Map of declared names to True when the name is one bit wide."""
-    widths = {}
-    text = " ".join(code)
-    pattern = re.compile(
-        r"\b(?:input|output|inout|wire|reg)\b(?:\s+(?:wire|reg))?"
-        r"(?:\s+signed)?\s*(\[[^\]]*\])?\s*([A-Za-z_][\w\s,]*?)(?=[;=)]|,\s*(?:input|output|inout)\b)")
-    for match in pattern.finditer(text):
-        one_bit = match.group(1) is None
-        for name in match.group(2).split(","):
-            name = name.strip()
-            if re.fullmatch(r"[A-Za-z_]\w*", name):
-                widths[name] = one_bit
-    return widths
-
-
-class Line:
-    def __init__(self, path, number, text, kind, target, region, control):
-        self.path = path
-        self.number = number
-        self.text = text
-        self.kind = kind
-        self.target = target
-        self.region = region
-        self.control = control
+def one_bit_names(code):
+    names = set()
+    declaration = re.compile(
+        r"\b(?:input|output|inout|wire|reg)\b(?:\s+(?:wire|reg))?(?:\s+signed)?"
+        r"\s*(\[[^\]]*\])?\s*([A-Za-z_][\w\s,]*?)(?=[;=)]|,\s*(?:input|output|inout)\b)")
+    for match in declaration.finditer(" ".join(code)):
+        if match.group(1) is None:
+            names.update(name.strip() for name in match.group(2).split(","))
+    return names
 
 
 def scan_file(path):
     """Eligible lines of one file, each with the span that may change."""
     with open(path) as handle:
-        lines = handle.read().split("\n")
-    code = strip_comments(lines)
-    widths = declared_widths(code)
+        raw = handle.read()
+    lines = raw.split("\n")
+    code = re.sub(r"/\*.*?\*/|//[^\n]*",
+                  lambda match: re.sub(r"[^\n]", " ", match.group()),
+                  raw, flags=re.S).split("\n")
+    one_bit = one_bit_names(code)
     eligible = []
-    in_header = False
-    in_params = False
-    in_instance = False
-    instance_depth = 0
+    skip = None
     pending = None
     case_depth = 0
+
+    def add(number, kind, target, region, control, single=True):
+        name, field = target_words(target)
+        eligible.append({
+            "number": number, "text": lines[number - 1], "kind": kind,
+            "region": region, "control": control, "single": single,
+            "one_bit": kind == "assignment" and (
+                (not field and name in one_bit)
+                or bool(re.fullmatch(r"\w+\s*\[\s*\d+\s*\]", target.strip())))})
 
     for index, text in enumerate(code):
         number = index + 1
         stripped = text.strip()
-        if not stripped:
+        if not stripped or PREPROCESSOR.match(stripped) or re.match(
+                r"(function|task)\b|for\s*\(", stripped):
             continue
         start = len(text) - len(text.lstrip())
 
-        # Module header up to the end of its port list
-        if in_header:
-            if re.search(r"\)\s*;", stripped):
-                in_header = False
-            continue
-        if re.match(r"module\b", stripped):
-            in_header = not re.search(r"\)\s*;$", stripped)
-            continue
-        if re.match(r"(function|task)\b", stripped):
-            continue
-        if PREPROCESSOR.match(stripped):
-            continue
-
-        # Instances: only a connection with an operator in it is logic
-        if in_instance:
-            instance_depth += depth_change(stripped)
-            if in_params:
-                if re.match(r"\)\s*\w+\s*\(", stripped):
-                    in_params = False
-                if instance_depth <= 0 and stripped.endswith(";"):
-                    in_instance = in_params = False
-                continue
+        # Skip module headers, declarations and instances to their end,
+        # keeping only port connections that hold an operator
+        if skip is not None:
+            skip["depth"] += depth(stripped)
+            if skip["params"] and re.match(r"\)\s*\w+\s*\(", stripped):
+                skip["params"] = False
             connection = re.match(r"\.(\w+)\s*\((.*)\)\s*,?$", stripped)
-            if connection:
-                expression = connection.group(2)
-                if any(kind == "op" and value not in "[]{},:" and value != "+:"
-                       for kind, value, _, _ in tokenize(expression)):
-                    column = text.index("(", text.index("." + connection.group(1)))
-                    end = close_paren(text, column)
-                    eligible.append(Line(path, number, lines[index], "connection",
-                                         connection.group(1),
-                                         (column + 1, end), False))
-            if instance_depth <= 0 and stripped.endswith(";"):
-                in_instance = False
+            if skip["instance"] and not skip["params"] and connection and any(
+                    kind == "op" and value not in ("[", "]", "{", "}", ",", ":", "+:")
+                    for kind, value, _, _ in tokenize(connection.group(2), 0)):
+                column = text.index("(", text.index("." + connection.group(1)))
+                add(number, "connection", "", (column + 1, close_paren(text, column)), False)
+            if skip["depth"] <= 0 and stripped.endswith(";"):
+                skip = None
             continue
-        instance = re.match(r"([A-Za-z_]\w*)\s*(#\s*\(|[A-Za-z_]\w*\s*\()", stripped)
-        if (instance and instance.group(1) not in
-                {"if", "case", "casez", "casex", "for", "while", "always",
-                 "assign", "begin", "end", "else", "wire", "reg", "input",
-                 "output", "generate", "initial"}):
-            in_instance = True
-            in_params = instance.group(2).startswith("#")
-            instance_depth = depth_change(stripped)
-            if instance_depth <= 0 and stripped.endswith(";"):
-                in_instance = False
+        instance = re.match(r"([A-Za-z_]\w*)\b\s*(#\s*\(|[A-Za-z_]\w*\s*\()", stripped)
+        if instance and instance.group(1) in NOT_INSTANCES:
+            instance = None
+        if instance or re.match(r"(module|input|output|inout|localparam|"
+                                r"parameter|genvar|integer)\b", stripped):
+            if not (stripped.endswith(";") and depth(stripped) <= 0):
+                skip = {"depth": depth(stripped), "instance": bool(instance),
+                        "params": bool(instance) and instance.group(2).startswith("#")}
             continue
 
         # Continuation of a statement or condition
         if pending is not None:
-            pending["depth"] += depth_change(stripped)
-            if pending["kind"] != "skip":
-                eligible.append(Line(path, number, lines[index], pending["kind"],
-                                     pending["target"], (start, len(text)),
-                                     pending["control"]))
-            if pending["kind"] == "condition":
-                if pending["depth"] <= 0:
-                    pending = None
-            elif stripped.endswith(";") and pending["depth"] <= 0:
+            pending["depth"] += depth(stripped)
+            add(number, pending["kind"], pending["target"], (start, len(text)),
+                pending["control"], single=False)
+            if pending["depth"] <= 0 and (pending["kind"] == "condition"
+                                          or stripped.endswith(";")):
                 pending = None
             continue
 
         # Drop block keywords and case labels ahead of the statement
-        rest = stripped
         rest_start = start
         while True:
-            keyword = re.match(r"(end|else|begin)\b\s*(:\s*\w+\s*)?", rest)
-            label = None
-            if case_depth and not keyword:
-                label = re.match(r"(default|[`\w'.,\s{}]+?)\s*:(?!:)\s*", rest)
-            match = keyword or label
-            if not match or match.end() == 0:
+            rest = text[rest_start:]
+            match = re.match(r"(end|else|begin)\b\s*(:\s*\w+\s*)?", rest)
+            if not match and case_depth:
+                match = re.match(r"(default|[`\w'.,\s{}]+?)\s*:(?!:)\s*", rest)
+            if not match or not match.end():
                 break
             rest_start += match.end()
-            rest = rest[match.end():]
-        if not rest:
-            continue
+        rest = text[rest_start:].strip()
         if re.match(r"endcase\b", rest):
             case_depth = max(0, case_depth - 1)
-            continue
-        if re.match(r"(endmodule|endgenerate|generate|endfunction|endtask)\b", rest):
-            continue
-        if re.match(r"(always|initial)\b", rest):
-            continue
-
-        # Declarations, parameters and loop headers carry no logic
-        if re.match(r"(input|output|inout|localparam|parameter|genvar|integer)\b", rest):
-            if not rest.endswith(";"):
-                pending = {"kind": "skip", "depth": depth_change(rest),
-                           "target": "", "control": False}
-            continue
-        if re.match(r"for\s*\(", rest):
+        if not rest or re.match(r"(endcase|endmodule|endgenerate|generate|endfunction|"
+                                r"endtask|always|initial)\b", rest):
             continue
 
         # Branch conditions and case selectors
@@ -350,108 +224,72 @@ def scan_file(path):
         if condition:
             column = rest_start + condition.end() - 1
             end = close_paren(text, column)
-            if condition.group(1) != "if":
-                case_depth += 1
+            case_depth += condition.group(1) != "if"
             if end is None:
-                pending = {"kind": "condition", "depth": depth_change(text[column:]),
-                           "target": "", "control": True}
+                pending = {"kind": "condition", "target": "", "control": True,
+                           "depth": depth(text[column:])}
                 end = len(text)
-            eligible.append(Line(path, number, lines[index], "condition", "",
-                                 (column + 1, end), True))
+            add(number, "condition", "", (column + 1, end), True)
             continue
 
         # Assignments, continuous and procedural
-        declaration = re.match(r"(wire|reg)\b", rest)
-        body = rest
         body_start = rest_start
-        if re.match(r"assign\b", rest):
-            skip = re.match(r"assign\s+", rest).end()
-            body = rest[skip:]
-            body_start += skip
-        elif declaration:
-            if "=" not in rest or find_assignment(rest) is None:
-                if not rest.endswith(";"):
-                    pending = {"kind": "skip", "depth": depth_change(rest),
-                               "target": "", "control": False}
-                continue
-            names = re.match(r"(wire|reg)\s*(signed\s*)?(\[[^\]]*\]\s*)?", rest)
-            body = rest[names.end():]
-            body_start += names.end()
+        head = re.match(r"assign\s+|(wire|reg)\b\s*(signed\s*)?(\[[^\]]*\]\s*)?", rest)
+        if head:
+            body_start += head.end()
+        body = text[body_start:]
         assignment = find_assignment(body)
         if assignment is None:
-            if not rest.endswith(";") and depth_change(rest) > 0:
-                pending = {"kind": "skip", "depth": depth_change(rest),
-                           "target": "", "control": False}
+            if not rest.endswith(";") and depth(rest) > 0:
+                skip = {"depth": depth(rest), "instance": False, "params": False}
             continue
-        target = body[:assignment[0]].strip()
-        region_start = body_start + assignment[0] + assignment[1]
-        control = is_control_name(target)
-        line = Line(path, number, lines[index], "assignment", target,
-                    (region_start, len(text)), control)
-        name, field = base_name(target)
-        line.one_bit = (not field and widths.get(name, False)) or bool(
-            re.match(r"\w+\s*\[\s*\d+\s*\]$", target))
-        line.single = text.rstrip().endswith(";")
-        eligible.append(line)
-        if not line.single:
-            pending = {"kind": "assignment", "depth": depth_change(rest),
-                       "target": target, "control": control}
+        target = body[:assignment[0]]
+        single = rest.endswith(";")
+        add(number, "assignment", target,
+            (body_start + sum(assignment), len(text)), is_control(target), single)
+        if not single:
+            pending = {"kind": "assignment", "target": target,
+                       "control": is_control(target), "depth": depth(rest)}
     return eligible
 
 
-PRECEDENCE = {"||": 1, "&&": 2, "|": 3, "^": 4, "~^": 4, "^~": 4, "&": 5,
-              "==": 6, "!=": 6, "===": 6, "!==": 6, "<": 7, "<=": 7, ">": 7,
-              ">=": 7, "<<": 8, ">>": 8, "<<<": 8, ">>>": 8, "+": 9, "-": 9,
-              "*": 10, "/": 10, "%": 10}
-
-
 def right_operand_end(tokens, position):
-    """Index after the right operand of the binary operator at position.
-
-    The operand ends at the first operator of the same or a lower
-    precedence, or at the end of the enclosing group. None when it runs
-    past the end of the line.
-    """
+    """Token index after the right operand of a binary operator, or None."""
     operator = tokens[position][1]
-    depth = 0
+    level = 0
     for index in range(position + 1, len(tokens)):
         value = tokens[index][1]
         previous = tokens[index - 1]
-        if value in ("(", "[", "{"):
-            depth += 1
-        elif value in (")", "]", "}"):
-            if depth == 0:
-                return index if index > position + 1 else None
-            depth -= 1
-        elif depth == 0 and value in ("?", ":", ",", ";"):
-            return index if index > position + 1 else None
-        elif (depth == 0 and value in PRECEDENCE
-              and (previous[0] in OPERAND_END or previous[1] in (")", "]", "}"))
-              and PRECEDENCE[value] <= PRECEDENCE[operator]):
+        if value in "([{":
+            level += 1
+            continue
+        if value in ")]}" and level:
+            level -= 1
+            continue
+        ends = value in ")]}?:,;" or (
+            value in PRECEDENCE and PRECEDENCE[value] <= PRECEDENCE[operator]
+            and (previous[0] in ("ident", "number", "macro")
+                 or previous[1] in ")]}"))
+        if not level and ends:
             return index if index > position + 1 else None
     return None
 
 
 def bump_number(value):
     sized = re.match(r"(\d[\d_]*)?\s*'([sS]?)([bBoOdDhH])\s*([0-9a-fA-F_]+)$", value)
-    if sized:
-        width = int(sized.group(1).replace("_", "")) if sized.group(1) else 32
-        base = {"b": 2, "o": 8, "d": 10, "h": 16}[sized.group(3).lower()]
-        number = (int(sized.group(4).replace("_", ""), base) + 1) % (1 << width)
-        digits = {2: "b", 8: "o", 10: "d", 16: "h"}
-        text = {2: format(number, "b"), 8: format(number, "o"),
-                10: str(number), 16: format(number, "x")}[base]
-        prefix = sized.group(1) or ""
-        return f"{prefix}'{sized.group(2)}{digits[base]}{text}"
-    if re.fullmatch(r"\d[\d_]*", value):
-        return str(int(value.replace("_", "")) + 1)
-    return None
+    if not sized:
+        return str(int(value.replace("_", "")) + 1) if re.fullmatch(r"\d[\d_]*", value) else None
+    width = int(sized.group(1).replace("_", "")) if sized.group(1) else 32
+    base = {"b": 2, "o": 8, "d": 10, "h": 16}[sized.group(3).lower()]
+    number = (int(sized.group(4).replace("_", ""), base) + 1) % (1 << width)
+    digits = {2: "b", 8: "o", 10: "d", 16: "x"}[base]
+    return f"{sized.group(1) or ''}'{sized.group(2)}{sized.group(3).lower()}{number:{digits}}"
 
 
 def candidates(line):
-    """Every mutation of the line, as (operator, new line) pairs."""
-    text = line.text
-    start, end = line.region
+    """Every fault that the operators can make on a line, as (operator, text)."""
+    text = line["text"]
+    start, end = line["region"]
     tokens = tokenize(text[start:end], start)
     found = []
 
@@ -460,118 +298,95 @@ def candidates(line):
 
     # Leave replication counts alone, since they set widths
     replication = set()
-    for position, token in enumerate(tokens):
-        if token[1] != "{" or position == 0:
-            continue
+    for position, token in enumerate(tokens[1:], 1):
         previous = tokens[position - 1]
-        if previous[0] in ("number", "ident", "macro"):
+        if token[1] == "{" and previous[0] in ("number", "ident", "macro"):
             replication.add(position - 1)
-        elif previous[1] == ")":
-            depth = 0
+        elif token[1] == "{" and previous[1] == ")":
+            level = 0
             for index in range(position - 1, -1, -1):
-                if tokens[index][1] == ")":
-                    depth += 1
-                elif tokens[index][1] == "(":
-                    depth -= 1
-                    if depth == 0:
-                        replication.update(range(index, position))
-                        break
+                level += (tokens[index][1] == ")") - (tokens[index][1] == "(")
+                if level == 0:
+                    replication.update(range(index, position))
+                    break
 
+    # Operators and constants outside bit selects
     bracket = 0
     for position, (kind, value, begin, finish) in enumerate(tokens):
         previous = tokens[position - 1] if position else None
-        following = tokens[position + 1] if position + 1 < len(tokens) else None
         binary = previous is not None and (
-            previous[0] in OPERAND_END or previous[1] in (")", "]", "}"))
+            previous[0] in ("ident", "number", "macro") or previous[1] in ")]}")
         if value == "[":
             bracket += 1
             inner = tokens[position + 1:position + 3]
-            if (len(inner) == 2 and inner[0][0] == "number" and inner[1][1] == "]"
+            if (len(inner) == 2 and inner[1][1] == "]"
                     and re.fullmatch(r"\d+", inner[0][1])):
                 index = int(inner[0][1])
-                new = str(index - 1 if index > 0 else index + 1)
-                found.append(("index", replace(inner[0][2], inner[0][3], new)))
+                found.append(("index", replace(inner[0][2], inner[0][3],
+                                               str(index - 1 if index else 1))))
             continue
         if value == "]":
             bracket -= 1
             continue
-        if bracket:
+        if bracket or position in replication:
             continue
-        if position in replication:
-            continue
-        if value in ("==", "!="):
-            found.append(("equality", replace(begin, finish,
-                                              "!=" if value == "==" else "==")))
-        elif value in ("<", "<=", ">", ">=") and binary:
-            swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[value]
-            found.append(("relational", replace(begin, finish, swap)))
-        elif value in ("&&", "||"):
-            found.append(("logical", replace(begin, finish,
-                                             "||" if value == "&&" else "&&")))
-        elif value in ("&", "|", "^") and binary:
-            swap = {"&": "|", "|": "&", "^": "|"}[value]
-            found.append(("bitwise", replace(begin, finish, swap)))
-        elif value in ("+", "-") and binary:
-            found.append(("arithmetic", replace(begin, finish,
-                                                "-" if value == "+" else "+")))
+        swap = {"==": ("equality", "!="), "!=": ("equality", "=="),
+                "&&": ("logical", "||"), "||": ("logical", "&&")}
+        binary_swap = {"<": ("relational", "<="), "<=": ("relational", "<"),
+                       ">": ("relational", ">="), ">=": ("relational", ">"),
+                       "&": ("bitwise", "|"), "|": ("bitwise", "&"),
+                       "^": ("bitwise", "|"), "+": ("arithmetic", "-"),
+                       "-": ("arithmetic", "+")}
+        if value in swap or (binary and value in binary_swap):
+            operator, new = swap.get(value) or binary_swap[value]
+            found.append((operator, replace(begin, finish, new)))
         elif value in ("!", "~") and not binary:
             found.append(("negation", replace(begin, finish, "")))
         elif kind == "number":
             new = bump_number(value)
-            if new is not None and new != value:
+            if new not in (None, value):
                 found.append(("constant", replace(begin, finish, new)))
-
-        # Drop the right operand of a binary logic operator
         if value in ("&&", "||", "&", "|") and binary:
             after = right_operand_end(tokens, position)
             if after is not None:
-                stop = tokens[after - 1][3]
-                found.append(("drop-term", replace(previous[3], stop, "")))
+                found.append(("drop-term", replace(previous[3], tokens[after - 1][3], "")))
 
     # Swap the arms of a ternary that lies wholly on the line
     for position, token in enumerate(tokens):
         if token[1] != "?":
             continue
-        depth = 0
-        colon = None
-        finish = None
+        level = 0
+        colon = finish = None
         for index in range(position + 1, len(tokens)):
             value = tokens[index][1]
-            if value in "([{" and value != "":
-                depth += 1
-            elif value in ")]}":
-                if depth == 0:
-                    finish = index
-                    break
-                depth -= 1
-            elif value == "?" and depth == 0:
-                colon = None
-                break
-            elif value == ":" and depth == 0 and colon is None:
-                colon = index
-            elif value in (";", ",") and depth == 0:
+            if value in "([{":
+                level += 1
+            elif value in ")]}" and level:
+                level -= 1
+            elif value in ")]}" or (not level and value in ";,"):
                 finish = index
                 break
+            elif not level and value == "?":
+                break
+            elif not level and value == ":" and colon is None:
+                colon = index
         if colon is None or finish is None or colon + 1 >= finish:
             continue
         first = text[tokens[position + 1][2]:tokens[colon - 1][3]]
         second = text[tokens[colon + 1][2]:tokens[finish - 1][3]]
-        new = (text[:tokens[position + 1][2]] + second + " : " + first
-               + text[tokens[finish - 1][3]:])
-        found.append(("ternary", new))
+        found.append(("ternary", text[:tokens[position + 1][2]] + second + " : "
+                      + first + text[tokens[finish - 1][3]:]))
 
     # Invert a branch condition written on one line
-    if line.kind == "condition" and end < len(text) and text[end] == ")":
-        condition = text[start:end]
-        found.append(("negation", replace(start, end, "!(" + condition + ")")))
+    if line["kind"] == "condition" and end < len(text) and text[end] == ")":
+        found.append(("negation", replace(start, end, f"!({text[start:end]})")))
 
     # Hold a one-bit signal at a constant
-    if line.kind == "assignment" and getattr(line, "one_bit", False) and line.single:
-        rhs = text[start:end].rstrip()
-        body = rhs[:-1].strip()
+    if line["one_bit"] and line["single"]:
+        body = text[start:end].strip().rstrip(";").strip()
         for constant in ("1'b0", "1'b1"):
             if body != constant:
-                found.append(("stuck", replace(start, end, " " + constant + ";")))
+                found.append(("stuck", replace(start, end, f" {constant};")))
     return [(operator, new) for operator, new in found if new != text]
 
 
@@ -580,107 +395,70 @@ def stable_hash(*parts):
     return int(digest.hexdigest(), 16)
 
 
-def random_source(seed, path):
-    """Bytes for shuf, a fixed function of the seed."""
-    with open(path, "wb") as handle:
-        for counter in range(1 << 15):
-            handle.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
-
-
-def shuffle(keys, source):
-    text = "".join(key + "\n" for key in keys)
-    result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+def shuffle(keys, seed, scratch):
+    """Keys in the order of shuf, whose random source is fixed by the seed."""
+    source = os.path.join(scratch, "random_source")
+    if not os.path.exists(source):
+        with open(source, "wb") as handle:
+            for counter in range(1 << 15):
+                handle.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
+    result = subprocess.run(["shuf", f"--random-source={source}"],
+                            input="".join(key + "\n" for key in keys),
                             capture_output=True, text=True, check=True)
     return result.stdout.split()
 
 
 class Checker:
-    """Parses a mutated file and lints the design in a scratch copy.
+    """Lints a changed file in a scratch copy of the RTL.
 
-    A fault passes when the file still parses and the lint of its module
-    reports nothing that the unchanged module did not report.
+    A fault is kept when the module's lint reports nothing that the
+    unchanged module does not.
     """
 
     def __init__(self, root, scratch, verilator, file_list):
         self.root = root
-        self.scratch = scratch
+        self.tree = os.path.join(scratch, "tree")
         self.verilator = verilator
         self.file_list = file_list
-        shutil.copytree(os.path.join(root, "rtl"), os.path.join(scratch, "rtl"))
+        shutil.rmtree(self.tree, ignore_errors=True)
+        shutil.copytree(os.path.join(root, "rtl"), os.path.join(self.tree, "rtl"))
         self.baseline = {}
 
     def lint(self, relative):
         module = os.path.splitext(os.path.basename(relative))[0]
-        command = [self.verilator, "--lint-only", "-Wno-fatal", "-Irtl",
-                   "--top-module", module, "rtl/lint_waivers.vlt", "-f",
-                   self.file_list]
-        result = subprocess.run(command, cwd=self.scratch, capture_output=True,
-                                text=True)
+        result = subprocess.run(
+            [self.verilator, "--lint-only", "-Wno-fatal", "-Irtl", "--top-module",
+             module, "rtl/lint_waivers.vlt", "-f", self.file_list],
+            cwd=self.tree, capture_output=True, text=True)
         messages = {text for text in result.stderr.splitlines()
-                    if re.match(r"%(Warning|Error)", text)
+                    if text.startswith(("%Warning", "%Error"))
                     and "Exiting due to" not in text}
-        if result.returncode != 0 and not messages:
+        if result.returncode and not messages:
             messages.add(f"exit status {result.returncode}")
         return messages
 
-    def check(self, relative, number, new_text):
-        source = os.path.join(self.root, relative)
-        copy = os.path.join(self.scratch, relative)
-        with open(source) as handle:
-            lines = handle.read().split("\n")
+    def builds(self, relative, number, new_text):
         if relative not in self.baseline:
             self.baseline[relative] = self.lint(relative)
-            if self.baseline[relative]:
-                log(f"{relative} lints with {len(self.baseline[relative])} "
-                    "messages as it stands, so a fault may add none")
+        copy = os.path.join(self.tree, relative)
+        with open(copy) as handle:
+            lines = handle.read().split("\n")
+        original = lines[number - 1]
         lines[number - 1] = new_text
         try:
             with open(copy, "w") as handle:
                 handle.write("\n".join(lines))
-            parsed = subprocess.run(["verible-verilog-syntax", copy],
-                                    capture_output=True).returncode == 0
-            clean = parsed and self.lint(relative) <= self.baseline[relative]
+            return self.lint(relative) <= self.baseline[relative]
         finally:
-            shutil.copy(source, copy)
-        return clean
+            lines[number - 1] = original
+            with open(copy, "w") as handle:
+                handle.write("\n".join(lines))
 
 
-def read_table(path):
-    rows = []
-    if not os.path.exists(path):
-        return rows
+def read_rows(path):
     with open(path) as handle:
-        for text in handle:
-            text = text.rstrip("\n")
-            if not text or text.startswith("#"):
-                continue
-            fields = text.split("\t")
-            if fields[0] == "id":
-                continue
-            rows.append(dict(zip(COLUMNS, fields)))
-    return rows
-
-
-def write_table(path, rows, seed):
-    words = ", ".join(sorted(CONTROL_WORDS))
-    with open(path, "w") as handle:
-        for paragraph_index, paragraph in enumerate(HEADER):
-            if paragraph_index:
-                handle.write("#\n")
-            text = paragraph.format(words=words, operators=", ".join(OPERATORS),
-                                    seed=seed)
-            for wrapped in textwrap.wrap(text, 76):
-                handle.write(f"# {wrapped}\n")
-        handle.write("\t".join(COLUMNS) + "\n")
-        for row in rows:
-            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
-
-
-def unit_files(root, unit):
-    rtl = os.path.join(root, "rtl")
-    names = sorted(name for name in os.listdir(rtl) if name.endswith(".v") and (
-        name == f"ard_{unit}.v" or name.startswith(f"ard_{unit}_")))
-    return [f"rtl/{name}" for name in names]
+        return [dict(zip(COLUMNS, text.rstrip("\n").split("\t"))) for text in handle
+                if text.strip() and not text.startswith(("#", "id\t"))]
 
 
 def main():
@@ -693,131 +471,108 @@ def main():
     parser.add_argument("--scratch", default="build/mutants/draw")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--file-list", default="rtl/ard_top.f")
-    parser.add_argument("--list", action="store_true",
-                        help="print the eligible lines and stop")
     options = parser.parse_args()
-
     root = os.path.abspath(options.root)
     table = os.path.join(root, options.table)
-    rows = read_table(table)
+    rows = read_rows(table)
     log(f"{len(rows)} rows in {options.table}")
 
-    # Collect eligible lines per unit
+    # List the eligible lines of every unit
     pool = {}
     for unit in UNITS:
-        for relative in unit_files(root, unit):
+        for name in sorted(os.listdir(os.path.join(root, "rtl"))):
+            if not (name == f"ard_{unit}.v" or
+                    (name.startswith(f"ard_{unit}_") and name.endswith(".v"))):
+                continue
+            relative = f"rtl/{name}"
             for line in scan_file(os.path.join(root, relative)):
-                line.unit = unit
-                line.relative = relative
-                line.key = f"{relative}:{line.number}"
-                line.options = candidates(line)
-                if line.options:
-                    pool[line.key] = line
-    control = [key for key, line in pool.items() if line.control]
-    data = [key for key, line in pool.items() if not line.control]
+                line.update(unit=unit, file=relative,
+                            key=f"{relative}:{line['number']}")
+                line["options"] = candidates(line)
+                if line["options"]:
+                    pool[line["key"]] = line
+    control = [key for key, line in pool.items() if line["control"]]
+    data = [key for key, line in pool.items() if not line["control"]]
     log(f"{len(pool)} eligible lines, {len(control)} control and {len(data)} datapath")
-    if options.list:
-        for key, line in pool.items():
-            kind = "control" if line.control else "data"
-            print(f"{key}\t{kind}\t{line.kind}\t{line.text.strip()}")
-        return 0
 
     scratch = os.path.join(root, options.scratch)
     shutil.rmtree(scratch, ignore_errors=True)
     os.makedirs(scratch)
-    source = os.path.join(scratch, "random_source")
-    random_source(options.seed, source)
-    checker = Checker(root, os.path.join(scratch, "tree"), options.verilator,
-                      options.file_list)
-
+    checker = Checker(root, scratch, options.verilator, options.file_list)
     used = {(row["file"], row["old"]) for row in rows}
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    added = []
 
     def pick(line):
-        """The line's fault: an operator, then one of its places."""
+        """Choose the operator, then the place, by a hash of the seed and line."""
         by_operator = {}
-        for operator, new in line.options:
+        for operator, new in line["options"]:
             by_operator.setdefault(operator, []).append(new)
         order = [operator for operator in OPERATORS if operator in by_operator]
-        first = stable_hash(options.seed, line.key, line.text.strip()) % len(order)
+        first = stable_hash(options.seed, line["key"], line["text"].strip())
         for step in range(len(order)):
             operator = order[(first + step) % len(order)]
             places = by_operator[operator]
-            second = stable_hash(options.seed, line.key, operator) % len(places)
+            second = stable_hash(options.seed, line["key"], operator)
             for turn in range(len(places)):
                 new = places[(second + turn) % len(places)]
-                if checker.check(line.relative, line.number, new):
+                if checker.builds(line["file"], line["number"], new):
                     return operator, new
-                log(f"{line.key}: {operator} fault does not build, next one")
+                log(f"{line['key']}: {operator} fault does not lint clean, next one")
         return None
 
     def add(line, draw):
-        nonlocal next_id
         chosen = pick(line)
         if chosen is None:
-            log(f"{line.key}: no fault builds, line skipped")
+            log(f"{line['key']}: no fault lints clean, line skipped")
             return False
-        operator, new = chosen
-        row = {
-            "id": f"m{next_id:02d}",
-            "unit": line.unit,
-            "file": line.relative,
-            "line": str(line.number),
-            "class": "control" if line.control else "data",
-            "operator": operator,
-            "old": line.text.strip().replace("\t", " "),
-            "new": new.strip().replace("\t", " "),
-            "test": UNIT_TESTS[line.unit],
-            "draw": draw,
-            "status": "open",
-        }
-        rows.append(row)
+        number = 1 + max(int(row["id"][1:]) for row in rows + added) if rows or added else 1
+        row = {"id": f"m{number:02d}", "unit": line["unit"], "file": line["file"],
+               "line": str(line["number"]),
+               "class": "control" if line["control"] else "data",
+               "operator": chosen[0], "old": line["text"].strip().replace("\t", " "),
+               "new": chosen[1].strip().replace("\t", " "),
+               "test": UNIT_TESTS[line["unit"]], "draw": draw, "status": "open"}
+        added.append(row)
         used.add((row["file"], row["old"]))
-        next_id += 1
-        log(f"{row['id']} {row['class']:7} {row['unit']:7} {line.key} {operator}")
+        log(f"{row['id']} {row['class']:7} {row['unit']:7} {line['key']} {chosen[0]}")
         return True
+
+    def draw_from(keys, want, draw):
+        taken = 0
+        for key in shuffle(keys, options.seed, scratch):
+            if taken == want:
+                break
+            line = pool[key]
+            if (line["file"], line["text"].strip()) not in used:
+                taken += add(line, draw)
+        return taken
 
     # Draw the missing rows, keeping the two classes level
     wanted = max(0, options.count - len(rows))
     have_control = sum(row["class"] == "control" for row in rows)
-    have_data = len(rows) - have_control
-    total = len(rows) + wanted
-    want_control = max(0, total // 2 - have_control)
-    want_data = max(0, wanted - want_control)
+    want_control = max(0, (len(rows) + wanted) // 2 - have_control)
     for keys, want, name in ((control, want_control, "control"),
-                             (data, want_data, "datapath")):
-        if not want:
-            continue
-        log(f"drawing {want} {name} lines")
-        taken = 0
-        for key in shuffle(keys, source):
-            line = pool[key]
-            if (line.relative, line.text.strip()) in used:
-                continue
-            if add(line, "main"):
-                taken += 1
-            if taken == want:
-                break
-        if taken < want:
-            log(f"only {taken} of {want} {name} lines could be drawn")
-            return 1
+                             (data, max(0, wanted - want_control), "datapath")):
+        if want:
+            log(f"drawing {want} {name} lines")
+            if draw_from(keys, want, "main") < want:
+                log(f"fewer than {want} {name} lines could be drawn")
+                return 1
 
-    # Second draw for a required unit that the main draw missed
+    # Draw one line alone for a required unit that holds no row
     for unit in REQUIRED_UNITS:
-        if any(row["unit"] == unit for row in rows):
-            continue
-        log(f"no row in {unit}, drawing one line of it alone")
-        keys = [key for key, line in pool.items() if line.unit == unit]
-        for key in shuffle(keys, source):
-            line = pool[key]
-            if (line.relative, line.text.strip()) not in used and add(line, f"unit {unit}"):
-                break
-        else:
-            log(f"no line of {unit} could be drawn")
-            return 1
+        if not any(row["unit"] == unit for row in rows + added):
+            log(f"no row in {unit}, drawing one line of it alone")
+            keys = [key for key, line in pool.items() if line["unit"] == unit]
+            if not draw_from(keys, 1, f"unit {unit}"):
+                log(f"no line of {unit} could be drawn")
+                return 1
 
-    write_table(table, rows, options.seed)
-    log(f"wrote {len(rows)} rows to {options.table}")
+    # Append the new rows, leaving the existing ones as they are
+    with open(table, "a") as handle:
+        for row in added:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    log(f"added {len(added)} rows, {len(rows) + len(added)} in {options.table}")
     return 0
 
 

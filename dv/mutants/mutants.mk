@@ -3,24 +3,24 @@
 MUTANT_DIR := dv/mutants
 MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
 MUTANT_WORK := $(BUILD)/mutants
-
-# Units whose share of the table runs in CI. The flow-table and state rows
-# take about five minutes each, so they run by hand for now with
-# make mutants MUTANT_UNITS="ftab state".
-MUTANT_UNITS ?= parse slot verdict label rfc ovl ctl
+MUTANT_UNITS ?= all
 MUTANT_COUNT ?= 30
 MUTANT_SEED ?= ardabil-mutants-1
 
-# Copies that run at once, and test makefiles that the Makefile does not
-# read yet
+# Copies that run at once
 MUTANT_JOBS ?= 4
-MUTANT_MAKEFILES ?=
-MUTANT_MAKE_VARS ?=
+
+# The copies are built without C++ optimization, since their simulator
+# builds take far longer than their runs. The flags reach the simulator's
+# own makefile through the environment. Tests with long runs keep their
+# own flags.
+MUTANT_CXXFLAGS ?= -O0
+MUTANT_OPTIMIZED ?= test-label
 
 MUTANT_RUN = $(PYTHON) $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) \
   --work $(MUTANT_WORK) --units "$(MUTANT_UNITS)" --seed $(SEED) \
-  --jobs $(MUTANT_JOBS) $(addprefix --makefile ,$(MUTANT_MAKEFILES)) \
-  $(addprefix --var ,$(MUTANT_MAKE_VARS))
+  --jobs $(MUTANT_JOBS) --cxxflags="$(MUTANT_CXXFLAGS)" \
+  $(addprefix --optimized ,$(MUTANT_OPTIMIZED))
 
 .PHONY: mutants mutants-draw mutants-record mutants-prove
 
