@@ -36,11 +36,10 @@ one cycle, which needs overrun-rate traffic on both ports at once) and
 rule sweeps the counters). The run takes about 22 minutes on 8 cores, so
 it is not part of the CI command yet.
 
-``make mutants`` in CI runs the rows of the parser, slot, verdict, label,
-RFC, overlay and control units. The rows of the flow table and the state
-function take about five minutes each and run only by hand
-(``make mutants MUTANT_UNITS="ftab state"``). Their results are in the
-mutation document.
+``make mutants`` runs every row of the table in CI, the flow-table and
+state rows included. The equivalence proof of m17 takes about 14
+minutes, so it runs only in ``make mutants-prove``, outside CI, and
+``make mutants`` accepts the row on its recorded status.
 
 Missed or unmeasured targets
 ----------------------------

@@ -1,33 +1,31 @@
 Mutation testing
 ================
 
-The mutation flow plants one-line faults in copies of the RTL and checks
-that the tests catch them. The faults are deliberate test bugs. They are
-listed in ``dv/mutants/mutants.tsv`` and are only ever applied to a copy of
-the sources in the build folder, never to the shipped RTL, and no switch
-in the design turns them on.
+The mutation flow checks that the tests catch faults in the RTL. Each row
+of ``dv/mutants/mutants.tsv`` is a deliberate test bug: one line of the
+RTL, its old and new text, and the test that must catch the change. The
+flow applies a row to a copy of the sources in the build folder and runs
+the row's test there. The shipped RTL never holds a fault, and no switch
+in the design turns one on.
 
-The table holds 30 rows across the units, half in control logic and half
-in the datapath. Each row names the file and line, the old and the new
-text, and the test that is expected to catch the fault. A fault that no
-test catches needs a new test or a proof that it is equivalent to the
-original, and at most two rows of the table may be waived, each with its
-reason.
+The table holds 30 rows drawn across the units, half in control logic and
+half in the datapath. Every row must be killed by its test or proved
+equivalent, and at most two rows may be waived, each with its reason.
 
 Running the flow
 ----------------
 
-Run the rows of the units whose tests pass with::
+Run every row of the table with::
 
     make mutants
 
-``make mutants`` first runs each named test once on an unchanged copy of
-the sources (the baseline). It then copies the sources once for every
-row into ``build/mutants/ID/tree``, changes the one line, and runs the
-row's test there with ``make``. At the end it prints one line per row and
-fails unless every selected row is killed, proved equivalent or waived.
-The summary is also written to ``build/mutants/summary.tsv``, and the log
-of each run stays in ``build/mutants/ID/tree/run.log``.
+The flow first runs each test named in the table once on an unchanged
+copy of the sources (the baseline). It then copies the sources once for
+every row into ``build/mutants/ID/tree``, changes the one line there and
+runs the row's test with ``make``. At the end it prints one line per row
+and fails unless every row is killed, proved equivalent or waived. The
+summary is also written to ``build/mutants/summary.tsv``, and the log of
+each run stays in ``build/mutants/ID/tree/run.log``.
 
 .. list-table::
    :header-rows: 1
@@ -36,19 +34,17 @@ of each run stays in ``build/mutants/ID/tree/run.log``.
      - Default
      - Use
    * - ``MUTANT_UNITS``
-     - ``parse slot verdict label rfc ovl ctl``
-     - Units whose rows run, or ``all``
+     - ``all``
+     - Units whose rows run, such as ``parse`` or ``"ftab state"``
    * - ``MUTANT_JOBS``
      - 4
      - Copies that are built and run at once
-   * - ``MUTANT_MAKEFILES``
-     - empty
-     - Test makefiles that the Makefile does not include yet. A makefile
-       that the Makefile already names is not read twice.
-   * - ``MUTANT_MAKE_VARS``
-     - empty
-     - ``NAME=VALUE`` settings passed to every test run, such as a test's
-       own selection of sequences
+   * - ``MUTANT_CXXFLAGS``
+     - ``-O0``
+     - C++ flags of the simulator builds in the copies
+   * - ``MUTANT_OPTIMIZED``
+     - ``test-label``
+     - Tests whose copies keep their own C++ flags
    * - ``SEED``
      - 1
      - Seed of the tests, as for ``make test``
@@ -56,12 +52,18 @@ of each run stays in ``build/mutants/ID/tree/run.log``.
      - 30
      - Rows that ``make mutants-draw`` fills the table up to
 
-One unit's share runs with ``make mutants MUTANT_UNITS=parse``, and one
-row with ``make mutant-m08 MUTANT_UNITS=parse``. ``make mutants-record`` marks
-the rows that the last run killed as ``killed`` in the table.
+The copies are built without C++ optimization, because a simulator build
+takes far longer than the run that follows it. The label test keeps its
+optimization, since its runs take several minutes without it. The rows
+of ``ard_ftab`` and ``ard_state`` run against ``test-ftab-quick``, which
+runs the flow-table unit testbench with the sequences ``basic``,
+``adjacent``, ``bucket``, ``wrap``, ``host`` and ``short`` (the random
+traffic of ``random`` over 20,000 cycles). ``test-ftab-unit`` runs every
+sequence from an optimized build, and ``make test`` runs both tests.
 
-Outcomes
---------
+One row runs with ``make mutant-m08``. ``make mutants-record`` writes the
+outcome of the last run into the status column of each row that ran:
+``killed``, or ``open`` when the row was not killed.
 
 .. list-table::
    :header-rows: 1
@@ -90,23 +92,23 @@ Outcomes
      - The test does not pass on the unchanged sources, so the row was
        not run
      - no
+   * - not run
+     - The row is proved equivalent or waived, so its test is not run
+     - yes, by its status
 
 A row whose old text has moved to another line is still run, on the line
 that holds that text, and the summary gives the new line number. When
 the text appears more than once, the copy nearest to the recorded line
-is taken and the summary says so. If the text is gone, the row is
-reported as ``line gone``.
+is taken and the summary says so.
 
-The table
----------
+Drawing rows
+------------
 
-Rows are drawn by ``dv/mutants/draw.py``, which the header of the table
-describes. The script lists the eligible lines of the units' files
+``dv/mutants/draw.py`` lists the eligible lines of each unit's files
 (``rtl/ard_UNIT.v`` and ``rtl/ard_UNIT_*.v``), splits them into control
-and datapath lines, and shuffles each list with ``shuf``. The random
-source of ``shuf`` is a fixed function of the seed, so the same RTL gives
-the same draw. The RAM and FIFO wrappers and the top level belong to no
-unit and are not drawn from.
+and datapath lines and shuffles each list with ``shuf``, whose random
+source is a fixed function of the seed ``ardabil-mutants-1``. The RAM and
+FIFO wrappers and the top level belong to no unit and are not drawn from.
 
 A line is eligible when it holds logic that one of the operators below
 can change. Comments, blank lines, preprocessor lines, declarations
@@ -120,9 +122,8 @@ signal whose name has one of these parts: ``state``, ``st``, ``valid``,
 
 For each drawn line the script lists every fault that the operators can
 make on it and picks one operator, then one place, by a hash of the seed
-and the line. A fault is kept only if the file still parses with Verible
-and the module's lint reports nothing new, and otherwise the next fault
-of the line is tried. A line with no such fault is passed over.
+and the line. A fault is kept only if the module's lint reports nothing
+new, and otherwise the next fault of the line is tried.
 
 .. list-table::
    :header-rows: 1
@@ -153,13 +154,20 @@ of the line is tried. A line with no such fault is passed over.
      - the right-hand side of a one-bit assignment set to ``1'b0`` or
        ``1'b1``
 
-The table is committed before any run. Later draws only add rows: run
-``make mutants-draw MUTANT_COUNT=N`` to extend it to N rows, and the
-script keeps every existing row and continues the shuffled order past
-the lines already drawn. A row leaves the table only when it does not
-build or its line is gone. If a draw leaves ``ard_parse``, ``ard_rfc`` or
-``ard_ftab`` without a row, the script draws one line of that unit alone
-and marks the row in its ``draw`` column.
+The table is committed before any run, and later draws only add rows.
+Run ``make mutants-draw MUTANT_COUNT=N`` to extend it to N rows. The
+script appends rows to the table, leaves the existing ones as they are,
+and skips every line whose text a row already holds. If the table leaves
+``ard_parse``, ``ard_rfc`` or ``ard_ftab`` without a row, the script draws
+one line of that unit alone and marks the row in its ``draw`` column. A
+row leaves the table only when it does not build or its line is gone.
+
+A draw at the committed seed and count adds nothing to the table. Note
+that the script now finds 1,806 eligible lines where the one that drew
+the table found 1,367 in the same RTL. The earlier script mistook a line
+that starts with ``if``, ``case`` or ``for`` for a module instance and
+passed over it and the lines up to the next semicolon, so a later draw
+shuffles a longer list.
 
 Survivors
 ---------
@@ -167,14 +175,11 @@ Survivors
 When a row survives, find out why before you change anything. If the test
 misses the fault, add a directed test that kills it, in the unit's own
 testbench or in ``dv/mutants/tests``, and put its target in the row's
-test column. If the fault cannot change any output, prove it with ``eqy``
-(or ``mcy``) on the unit and write ``equivalent (eqy)`` and the reason in
-the status column. A design is never weakened to make a fault visible.
-At most two rows may be waived, each with ``waived:`` and the reason in
-the status column.
-
-Proofs
-------
+test column once that test has killed the row in a run. If the fault
+cannot change any output, prove it with ``eqy`` (or ``mcy``) on the unit
+and write ``equivalent (eqy)`` and the reason in the status column. A
+design is never weakened to make a fault visible. At most two rows may be
+waived, each with ``waived:`` and the reason in the status column.
 
 A row proved equivalent keeps its ``eqy`` configuration in
 ``dv/mutants/equiv/ID.eqy``, with ``@GOLD@`` and ``@GATE@`` standing for a
@@ -183,18 +188,16 @@ proof with::
 
     make mutants-prove
 
-The proofs are not part of ``make mutants``, which accepts a row whose
-status says ``equivalent`` even though its test passes. The proof of m17
-took about 14 minutes with two jobs.
+The proofs are not part of ``make mutants``.
 
 Results
 -------
 
-The table below gives the outcome of each row with seed 1. The rows of
-``ard_parse``, ``ard_slot``, ``ard_verdict``, ``ard_label``, ``ard_rfc``,
-``ard_ovl`` and ``ard_ctl`` ran through ``make mutants`` as it stands,
-and all 19 were killed or proved equivalent. The draw left ``ard_hash``
-and ``ard_age`` without a row.
+``make mutants`` ran every row with seed 1 and ``MUTANT_JOBS=2`` in 13
+minutes 22 seconds of wall-clock time and 34 minutes of processor time,
+on an 8-core machine that other jobs kept loaded (load average about 20).
+It has not been timed with the default of four copies on an idle
+machine. The status column of the table holds the outcome of that run.
 
 .. list-table::
    :header-rows: 1
@@ -203,122 +206,225 @@ and ``ard_age`` without a row.
      - Unit
      - Class
      - Operator
-     - Caught by
-     - How
+     - Test
+     - Status
+     - How it was caught
+   * - m01
+     - ftab
+     - control
+     - stuck
+     - ``test-ftab-quick``
+     - killed
+     - ``ard_ftab`` checker, window checks differ from the entry's
    * - m02
      - slot
      - control
      - stuck
      - ``test-slotvd``
+     - killed
      - ``ard_slot`` checker, packet operation without a key
    * - m03
      - ctl
      - control
      - negation
      - ``test-ovlctl``
+     - killed
      - overlay slot read back wrong
    * - m04
      - rfc
      - control
      - logical
      - ``test-rfc``
+     - killed
      - ``ard_rfc`` checker, table acknowledge without a request
    * - m05
      - verdict
      - control
      - logical
      - ``test-slotvd``
+     - killed
      - per-rule counters wrong
    * - m06
      - ctl
      - control
      - relational
      - ``test-ovlctl``
+     - killed
      - statistics read refused with SLVERR
+   * - m07
+     - ftab
+     - control
+     - negation
+     - ``test-ftab-quick``
+     - killed
+     - verdict reason differs from the model in sequence ``short``
    * - m08
      - parse
      - control
      - negation
      - ``test-parse``
+     - killed
      - key mismatch on a first fragment
+   * - m09
+     - state
+     - control
+     - stuck
+     - ``test-ftab-quick``
+     - killed
+     - lone SYN under a create rule dropped as out of state
+   * - m10
+     - state
+     - control
+     - ternary
+     - ``test-ftab-quick``
+     - killed
+     - verdict state differs from the model in sequence ``short``
    * - m11
      - parse
      - control
      - stuck
      - ``test-parse``
+     - killed
      - ``ard_parse`` checker, key timing
+   * - m12
+     - state
+     - control
+     - stuck
+     - ``test-ftab-quick``
+     - killed
+     - REMOVE statistic differs from the model
    * - m13
      - ctl
      - control
      - negation
      - ``test-mutants_ctl_cmd``
+     - killed
      - argument word written without a write strobe
    * - m14
      - ctl
      - control
      - negation
      - ``test-ovlctl``
+     - killed
      - STATUS register read back wrong
+   * - m15
+     - ftab
+     - control
+     - stuck
+     - ``test-ftab-quick``
+     - killed
+     - ``ard_ftab`` checker, window checks differ from the entry's
+   * - m16
+     - ftab
+     - data
+     - constant
+     - ``test-ftab-quick``
+     - killed
+     - testbench assertion, ``init_done`` high in reset
    * - m17
      - label
      - data
      - constant
-     - none, equivalent
+     - ``test-label``
+     - equivalent
      - proved with ``eqy`` (``equiv/m17.eqy``)
+   * - m18
+     - state
+     - data
+     - equality
+     - ``test-ftab-quick``
+     - killed
+     - allowed packet dropped as denied
    * - m19
      - ctl
      - data
      - stuck
      - ``test-ovlctl``
+     - killed
      - STATUS register read back wrong after reset
    * - m20
      - ovl
      - data
      - drop-term
      - ``test-ovlctl``
+     - killed
      - classification mismatch
    * - m21
      - ctl
      - data
      - arithmetic
      - ``test-ovlctl``
+     - killed
      - the testbench's cycle watchdog
    * - m22
      - parse
      - data
      - ternary
      - ``test-parse``
+     - killed
      - key mismatch on an IPv6 fragment header
    * - m23
      - ctl
      - data
      - constant
      - ``test-ovlctl``
+     - killed
      - TBL_CMD write refused with SLVERR
    * - m24
      - rfc
      - data
      - relational
      - ``test-rfc``
+     - killed
      - host read past the count registers returned data
    * - m26
      - ctl
      - data
      - logical
      - ``test-mutants_ctl_cmd``
+     - killed
      - ICMPv6 insert on IPv4 accepted
+   * - m27
+     - state
+     - data
+     - stuck
+     - ``test-ftab-quick``
+     - killed
+     - host delete left the entry in place
    * - m28
      - verdict
      - data
      - constant
      - ``test-slotvd``
+     - killed
      - port statistics wrong
    * - m29
      - parse
      - data
      - constant
      - ``test-parse``
+     - killed
      - key mismatch on an IPv4 header
+   * - m30
+     - ftab
+     - data
+     - arithmetic
+     - ``test-ftab-quick``
+     - killed
+     - ``ard_ftab`` checker, window values of the packet
+   * - m31
+     - ftab
+     - data
+     - ternary
+     - ``test-ftab-quick``
+     - killed
+     - segment near the sequence wrap dropped as out of state
+
+The rows of ``ard_ftab`` and ``ard_state`` were first killed by
+``test-ftab-unit``, whose optimized build took eight minutes here. Their
+test column was changed to ``test-ftab-quick`` after that test had killed
+all eleven. The rows m07, m09 and m10 are killed only by its ``short``
+sequence, so the quick test must keep it.
 
 Two rows survived the unit tests and were dealt with as follows.
 
@@ -336,20 +442,12 @@ Two rows survived the unit tests and were dealt with as follows.
   type, and expects BAD_CMD with no flow operation.
 
 m17 changes the reset value of ``out_bank_reg`` in every label search
-level. The bank bit travels beside the valid bit, and every reader
-(the RAM enables, the read bank and the next level's bank register)
-takes it only with the valid bit set, which reset clears. ``eqy``
-compares the flattened lane with its RAMs as black boxes and the bank
-nets unmatched, and proves every partition equivalent.
+level. The bank bit travels beside the valid bit, and every reader (the
+RAM enables, the read bank and the next level's bank register) takes it
+only with the valid bit set, which reset clears. ``eqy`` compares the
+flattened lane with its RAMs as black boxes and the bank nets unmatched,
+and proves every partition equivalent.
 
-The rows of ``ard_ftab`` and ``ard_state`` (m01, m07, m09, m10, m12,
-m15, m16, m18, m27, m30, m31) were all killed by ``test-ftab-unit`` with
-every sequence, in a run of ``make mutants MUTANT_UNITS="parse slot
-verdict label rfc ovl ctl ftab state"`` over all 30 rows, which took
-about 24 minutes on 8 cores. Each of these rows takes about five minutes,
-so the two units are left out of the default ``MUTANT_UNITS`` and of the
-CI command for now.
-
-Row m25 (``ard_ftab_look``, ``age = now - ...``) left the table because
-its line is gone from the RTL, and m31 was drawn in its place. No row is
-waived.
+Row m25 left the table because its line is gone from the RTL, and m31
+was drawn in its place. The draw left ``ard_hash`` and ``ard_age``
+without a row. No row is waived.

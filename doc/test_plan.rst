@@ -39,7 +39,11 @@ Tests
    * - ``ftab``
      - Flow table and state machine, sequences ``basic``, ``random``,
        ``adjacent``, ``bucket``, ``wrap``, ``host``, ``flush``, ``expiry``,
-       ``scan``, ``reset`` and ``after_reset``
+       ``scan``, ``reset``, ``after_reset`` and ``short``
+   * - ``ftab-quick``
+     - The same testbench with the sequences ``basic``, ``adjacent``,
+       ``bucket``, ``wrap``, ``host`` and ``short``, built without C++
+       optimization for the mutation flow
    * - ``ftab_smoke``, ``ftab_age``
      - Flow-table smoke test in the full layout and at 2 buckets by 2 ways,
        and the time base and sweep tracking of ``ard_age``
