@@ -108,7 +108,12 @@ one kind of macro, and smaller arrays stay flops.
 For each kind the wrapper counts the columns (``WIDTH`` over the macro
 width, rounded up) and rows (``DEPTH`` over the macro depth, rounded up)
 and picks the kind whose tiles hold the fewest bits in all, then the one
-with fewer tiles. The choice is made by constant functions at
+with fewer tiles. Kinds that hold no more than 1/64 above the fewest bits
+count as equal, so that a few saved bits never cost extra rows and a
+wider read multiplexer. The flow-table buckets (1,024 words of 5,232 bits)
+therefore take ``fakeregfile_128x64`` in 8 rows rather than
+``fakeregfile_32x46`` in 32 rows, which would hold 0.08 % fewer bits. The
+choice is made by constant functions at
 elaboration. The low address bits go to every tile, the high bits select
 the row, and only the tiles of that row are enabled. The row of each read
 is registered and selects the read data of that row after the macros, so

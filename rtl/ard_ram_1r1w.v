@@ -51,25 +51,42 @@ module ard_ram_1r1w #(
     end
   endfunction
 
-  // Pick the kind with the fewest macro bits, then the fewest tiles
+  function integer tile_bits;
+    input integer kind;
+    input integer width;
+    input integer depth;
+    begin
+      tile_bits = tile_count(kind, width, depth) * tile_width(kind) * tile_depth(kind);
+    end
+  endfunction
+
+  // Pick the kind with the fewest macro bits, then the fewest tiles. Kinds
+  // within 1/64 of the fewest bits count as equal, because a few saved bits
+  // are not worth more rows and a wider read multiplexer behind the tiles.
   function integer best_kind;
     input integer width;
     input integer depth;
     integer kind;
     integer tiles;
     integer bits;
-    integer best_bits;
+    integer least_bits;
     integer best_tiles;
     begin
+      least_bits = tile_bits(0, width, depth);
+      for (kind = 1; kind < KIND_COUNT; kind = kind + 1) begin
+        bits = tile_bits(kind, width, depth);
+        if (bits < least_bits) begin
+          least_bits = bits;
+        end
+      end
+
       best_kind  = 0;
-      best_bits  = 0;
       best_tiles = 0;
       for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
         tiles = tile_count(kind, width, depth);
-        bits  = tiles * tile_width(kind) * tile_depth(kind);
-        if (kind == 0 || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
+        bits  = tile_bits(kind, width, depth);
+        if ((bits - least_bits) * 64 <= least_bits && (best_tiles == 0 || tiles < best_tiles)) begin
           best_kind  = kind;
-          best_bits  = bits;
           best_tiles = tiles;
         end
       end
