@@ -44,4 +44,5 @@ test-$(1):
 endef
 
 REQUIRED_TOOLS += $(GATESYN) $(POPPY)
+include tools/synth.mk
 include tools/syn_unit.mk
