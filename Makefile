@@ -279,7 +279,7 @@ test: $(addprefix result-,$(TESTS))
 
 # Later flows
 
-formal synth pnr:
+formal pnr:
 	@echo "make $@: not available yet"
 	@exit 1
 
