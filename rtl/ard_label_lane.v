@@ -35,7 +35,7 @@ module ard_label_lane #(
     output wire [2*`ARD_LBL_LEVELS-1:0] busy
 );
 
-  // Line taps at each level's compare stage
+  // Line taps at each level's compare stage, read a cycle early
   localparam LINE_STAGES = 12;
   localparam L1_TAP = 2;
   localparam L2_TAP = 5;
@@ -93,7 +93,7 @@ module ard_label_lane #(
       .in_valid      (valid_reg),
       .in_bank       (bank_reg),
       .in_node       ({L1_ADDR_W{1'b0}}),
-      .cmp_line      (line_reg[L1_TAP]),
+      .early_line    (line_reg[L1_TAP-1]),
       .out_valid_reg (l2_valid),
       .out_bank_reg  (l2_bank),
       .out_result_reg(l2_node),
@@ -118,7 +118,7 @@ module ard_label_lane #(
       .in_valid      (l2_valid),
       .in_bank       (l2_bank),
       .in_node       (l2_node),
-      .cmp_line      (line_reg[L2_TAP]),
+      .early_line    (line_reg[L2_TAP-1]),
       .out_valid_reg (l3_valid),
       .out_bank_reg  (l3_bank),
       .out_result_reg(l3_node),
@@ -143,7 +143,7 @@ module ard_label_lane #(
       .in_valid      (l3_valid),
       .in_bank       (l3_bank),
       .in_node       (l3_node),
-      .cmp_line      (line_reg[L3_TAP]),
+      .early_line    (line_reg[L3_TAP-1]),
       .out_valid_reg (l4_valid),
       .out_bank_reg  (l4_bank),
       .out_result_reg(l4_node),
@@ -168,7 +168,7 @@ module ard_label_lane #(
       .in_valid      (l4_valid),
       .in_bank       (l4_bank),
       .in_node       (l4_node),
-      .cmp_line      (line_reg[L4_TAP]),
+      .early_line    (line_reg[L4_TAP-1]),
       .out_valid_reg (result_valid),
       .out_bank_reg  (result_bank),
       .out_result_reg(result_leaf),

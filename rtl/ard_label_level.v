@@ -16,7 +16,7 @@ module ard_label_level #(
     input wire              in_bank,
     input wire [ADDR_W-1:0] in_node,
 
-    input wire [`ARD_LINE_W-1:0] cmp_line,
+    input wire [`ARD_LINE_W-1:0] early_line,
 
     output reg                out_valid_reg,
     output reg                out_bank_reg,
@@ -35,13 +35,22 @@ module ard_label_level #(
   localparam BRANCH_W = 4;
   localparam LEAF_LSB = `ARD_LBL_NODE_W;
   localparam BOUNDS_LAST = `ARD_LBL_BOUNDS;
+  localparam CHUNKS = 4;
+  localparam CHUNK_W = 32;
+  localparam TOP_CHUNK_W = `ARD_LINE_W - (CHUNKS - 1) * CHUNK_W;
+  localparam FLAGS = `ARD_LBL_BOUNDS * CHUNKS;
 
   wire [1:0] packet_en;
   wire [1:0] host_bank_en;
   wire [NODE_W-1:0] bank_rdata[0:1];
 
   reg read_bank_reg;
+  wire [NODE_W-1:0] node_next;
   reg [NODE_W-1:0] node_reg;
+  wire [FLAGS-1:0] chunk_below;
+  wire [FLAGS-1:0] chunk_equal;
+  reg [FLAGS-1:0] chunk_below_reg;
+  reg [FLAGS-1:0] chunk_equal_reg;
   reg [1:0] valid_reg;
   reg [1:0] bank_reg;
 
@@ -72,9 +81,36 @@ module ard_label_level #(
   endgenerate
 
   // Register the node of the bank read last cycle
+  assign node_next = read_bank_reg ? bank_rdata[1] : bank_rdata[0];
+
   always @(posedge clk) begin
     read_bank_reg <= in_valid ? in_bank : host_bank;
-    node_reg      <= read_bank_reg ? bank_rdata[1] : bank_rdata[0];
+    node_reg      <= node_next;
+  end
+
+  // Compare the boundaries chunk by chunk as the node leaves the RAM. A
+  // whole 129-bit compare after the node register does not fit in the
+  // cycle together with the count and the child index.
+  genvar bound;
+  genvar chunk;
+  generate
+    for (bound = 0; bound < `ARD_LBL_BOUNDS; bound = bound + 1) begin : g_bound_chunks
+      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
+        localparam WIDTH = chunk == CHUNKS - 1 ? TOP_CHUNK_W : CHUNK_W;
+        localparam LINE_LSB = chunk * CHUNK_W;
+        localparam NODE_LSB = bound * `ARD_LINE_W + LINE_LSB;
+
+        assign chunk_below[bound*CHUNKS+chunk] =
+            node_next[NODE_LSB+:WIDTH] < early_line[LINE_LSB+:WIDTH];
+        assign chunk_equal[bound*CHUNKS+chunk] =
+            node_next[NODE_LSB+:WIDTH] == early_line[LINE_LSB+:WIDTH];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    chunk_below_reg <= chunk_below;
+    chunk_equal_reg <= chunk_equal;
   end
 
   assign node_data = node_reg;
@@ -94,11 +130,24 @@ module ard_label_level #(
     end
   end
 
-  // Compare the line with every boundary
-  genvar bound;
+  // Join the chunks, the top chunk deciding first
+  function join_chunks;
+    input [CHUNKS-1:0] below;
+    input [CHUNKS-1:0] equal;
+    integer index;
+    begin
+      join_chunks = 1'b1;
+      for (index = 0; index < CHUNKS; index = index + 1) begin
+        join_chunks = below[index] | (equal[index] & join_chunks);
+      end
+    end
+  endfunction
+
   generate
     for (bound = 0; bound < `ARD_LBL_BOUNDS; bound = bound + 1) begin : g_bound
-      assign at_or_below[bound] = node_reg[bound*`ARD_LINE_W+:`ARD_LINE_W] <= cmp_line;
+      assign at_or_below[bound] = join_chunks(
+          chunk_below_reg[bound*CHUNKS+:CHUNKS], chunk_equal_reg[bound*CHUNKS+:CHUNKS]
+      );
     end
   endgenerate
 
