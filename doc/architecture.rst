@@ -176,12 +176,20 @@ are made here, so a bad command never takes a slot.
 Timing
 ------
 
-The flow table with its state function was synthesized alone at the
-slow corner of ASAP7 at 2,220 ps with the bucket RAMs as black boxes
-(``make syn-ftab``). The worst setup slack was +679 ps with the
-synthesis tool's speed goal, and the update loop's worst path was
-1.39 ns. With the tool's default balanced goal the same RTL misses. No
+The whole design is synthesized at full size with the RAM macros
+(``make synth``) at the slow corner of ASAP7 against a 2,222 ps clock,
+and the flow table with its state function alone with its bucket RAMs as
+black boxes (``make syn-ftab``, 2,220 ps). Both use one set of synthesis
+options, listed under Synthesis in the Tool flow document. The
+full-size run gives 1,433,772 cells, 3,330 RAM macros and 2.51 mm2 of
+cell and macro area. Its worst setup slack is -166 ps, in the flow
+table's update loop, and the known issues list the failing paths. No
 placement or routing has been run.
+
+The label search compares the address with the eight boundaries of a
+node in 32-bit chunks while the node leaves its RAM, and joins the
+chunks in the next cycle, so that a whole 129-bit compare never shares
+a cycle with the branch count and the child index.
 
 RAMs
 ----

@@ -16,13 +16,10 @@ No test is known to fail.
 Flows not yet available
 -----------------------
 
-``make formal``, ``make synth`` and ``make pnr`` stop with an error that
-says they are not available yet. The SymbiYosys proofs of forwarding and
-key uniqueness on a 2-bucket, 2-way flow table are not part of the
-project yet. The full-size design has not been synthesized or timed,
-and nothing has been placed or routed. The only timing figure is the
-flow table's unit run (``make syn-ftab``), which meets 450 MHz only with
-the synthesis tool's speed goal.
+``make formal`` and ``make pnr`` stop with an error that says they are
+not available yet. The SymbiYosys proofs of forwarding and key
+uniqueness on a 2-bucket, 2-way flow table are not part of the project
+yet, and nothing has been placed or routed.
 
 Coverage and mutants outside CI
 -------------------------------
@@ -50,6 +47,18 @@ occupancy) is measured in the model at full scale (``make
 model-placement``). On the RTL, ``test-review_placement`` reaches 85 %
 occupancy and runs 800 host inserts there, far too few to measure the
 target itself.
+
+``make synth`` synthesizes the full-size design at the slow corner and
+misses the 2,222 ps clock by 166 ps, with a total negative slack of
+6.4 ns over 68 endpoints. 63 of them lie in the flow table's update loop
+(from ``ctx_f2`` to ``live_f3`` and ``live_ahead_f3`` in ``ard_ftab``),
+which also misses by 238 ps when the flow table is synthesized alone
+with the same options (``make syn-ftab``). The other 5 are in the
+per-rule counter pipeline (into ``c_low_reg`` of ``ard_verdict_cnt``) at
+-34 ps, where the forwarded word and the 32-bit add were built as a
+ripple chain. Synthesis relaxes the whole clock once one path is out of
+reach, as its log says, so the counter path must be timed again after
+the flow-table loop is fixed.
 
 Weaknesses
 ----------
