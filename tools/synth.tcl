@@ -95,7 +95,9 @@ foreach name $option(blackbox) {
   lappend read_words -blackbox $name
 }
 foreach setting $option(parameter) {
-  lappend read_words -parameter $setting
+  if {$setting ne "-parameter"} {
+    lappend read_words -parameter $setting
+  }
 }
 read_rtl {*}$read_words {*}$sources
 link_design $option(top)
