@@ -116,8 +116,12 @@ module ard_verdict_cnt #(
   reg  [ LEN_W-1:0] b_bytes_reg;
   reg               b_host_reg;
   reg               b_last_reg;
-  reg  [WORD_W-1:0] b_ram_reg;
+  reg  [PAIR_W-1:0] b_ram_high_reg;
+  reg  [PAIR_W-1:0] b_older_low_reg;
+  // Only the bound checker reads the selects of the older stages here
+  /* verilator lint_off UNUSEDSIGNAL */
   reg  [       4:0] b_low_select_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [       3:0] b_high_select_reg;
 
   reg               c_valid_reg;
@@ -142,19 +146,18 @@ module ard_verdict_cnt #(
   reg  [RULE_W-1:0] e_rule_reg;
   reg  [WORD_W-1:0] e_word_reg;
 
-  reg  [WORD_W-1:0] f_word_reg;
+  reg  [PAIR_W-1:0] f_high_reg;
 
-  wire [PAIR_W-1:0] ram_low;
   wire [PAIR_W-1:0] ram_high;
   wire [PAIR_W-1:0] d_low;
   wire [PAIR_W-1:0] d_high;
   wire [PAIR_W-1:0] e_low;
   wire [PAIR_W-1:0] e_high;
-  wire [PAIR_W-1:0] f_low;
   wire [PAIR_W-1:0] f_high;
   wire [       4:1] a_match;
   wire [       4:0] a_low_select;
   wire [       3:0] a_high_select;
+  wire [PAIR_W-1:0] a_older_low;
   wire [PAIR_W-1:0] b_low_base;
   wire [PAIR_W-1:0] b_high_base;
   wire [  HALF_W:0] b_packets_low;
@@ -290,6 +293,14 @@ module ard_verdict_cnt #(
   assign a_high_select[3] = !a_clear_reg && a_match[4:2] == 3'b100;
   assign a_high_select[0] = !a_clear_reg && a_match[4:2] == 3'b000;
 
+  // Merge the low halves of every source but the stage just ahead one
+  // cycle early, so that only a two-way choice stays in the stage B loop.
+  // Each older source holds in stage B what the stage before it holds now,
+  // because stage D takes its low halves from stage C unchanged.
+  assign a_older_low = ({PAIR_W{a_low_select[2]}} & c_low_reg) |
+      ({PAIR_W{a_low_select[3]}} & d_low) | ({PAIR_W{a_low_select[4]}} & e_low) |
+      ({PAIR_W{a_low_select[0]}} & {ram_rd_data[64+:HALF_W], ram_rd_data[0+:HALF_W]});
+
   // Stage B, low halves
   always @(posedge aclk) begin
     if (!aresetn) begin
@@ -306,25 +317,22 @@ module ard_verdict_cnt #(
     b_bytes_reg       <= a_bytes_reg;
     b_host_reg        <= a_host_reg;
     b_last_reg        <= a_last_reg;
-    b_ram_reg         <= ram_rd_data;
+    b_ram_high_reg    <= {ram_rd_data[96+:HALF_W], ram_rd_data[32+:HALF_W]};
+    b_older_low_reg   <= a_older_low;
     b_low_select_reg  <= a_low_select;
     b_high_select_reg <= a_high_select;
   end
 
   // Split words into low and high halves
-  assign ram_low = {b_ram_reg[64+:HALF_W], b_ram_reg[0+:HALF_W]};
-  assign ram_high = {b_ram_reg[96+:HALF_W], b_ram_reg[32+:HALF_W]};
+  assign ram_high = b_ram_high_reg;
   assign d_low = {d_word_reg[64+:HALF_W], d_word_reg[0+:HALF_W]};
   assign d_high = {d_word_reg[96+:HALF_W], d_word_reg[32+:HALF_W]};
   assign e_low = {e_word_reg[64+:HALF_W], e_word_reg[0+:HALF_W]};
   assign e_high = {e_word_reg[96+:HALF_W], e_word_reg[32+:HALF_W]};
-  assign f_low = {f_word_reg[64+:HALF_W], f_word_reg[0+:HALF_W]};
-  assign f_high = {f_word_reg[96+:HALF_W], f_word_reg[32+:HALF_W]};
+  assign f_high = f_high_reg;
 
   // Select the base of the update
-  assign b_low_base = ({PAIR_W{b_low_select_reg[1]}} & c_low_reg) |
-      ({PAIR_W{b_low_select_reg[2]}} & d_low) | ({PAIR_W{b_low_select_reg[3]}} & e_low) |
-      ({PAIR_W{b_low_select_reg[4]}} & f_low) | ({PAIR_W{b_low_select_reg[0]}} & ram_low);
+  assign b_low_base = ({PAIR_W{b_low_select_reg[1]}} & c_low_reg) | b_older_low_reg;
   assign b_high_base = ({PAIR_W{b_high_select_reg[1]}} & d_high) |
       ({PAIR_W{b_high_select_reg[2]}} & e_high) | ({PAIR_W{b_high_select_reg[3]}} & f_high) |
       ({PAIR_W{b_high_select_reg[0]}} & ram_high);
@@ -387,7 +395,7 @@ module ard_verdict_cnt #(
   always @(posedge aclk) begin
     e_rule_reg <= d_rule_reg;
     e_word_reg <= d_word_reg;
-    f_word_reg <= e_word_reg;
+    f_high_reg <= e_high;
   end
 
   // Host requests
