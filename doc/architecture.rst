@@ -181,15 +181,18 @@ The whole design is synthesized at full size with the RAM macros
 and the flow table with its state function alone with its bucket RAMs as
 black boxes (``make syn-ftab``, 2,220 ps). Both use one set of synthesis
 options, listed under Synthesis in the Tool flow document. The
-full-size run gives 1,433,772 cells, 3,330 RAM macros and 2.51 mm2 of
-cell and macro area. Its worst setup slack is -166 ps, in the flow
+full-size run gives 1,436,339 cells, 3,330 RAM macros and 2.51 mm2 of
+cell and macro area. Its worst setup slack is -117 ps, in the flow
 table's update loop, and the known issues list the failing paths. No
 placement or routing has been run.
 
 The label search compares the address with the eight boundaries of a
 node in 32-bit chunks while the node leaves its RAM, and joins the
 chunks in the next cycle, so that a whole 129-bit compare never shares
-a cycle with the branch count and the child index.
+a cycle with the branch count and the child index. The counter pipeline
+merges the low halves of its older forwarding sources (the RAM word and
+stages D to F) one stage early, so that its one-cycle loop holds only a
+two-way choice and the 32-bit add.
 
 RAMs
 ----

@@ -94,7 +94,7 @@ the RTL against the interface specification.
      - No arithmetic in the loop. Compares against the stored value and
        the candidate from the operation ahead are made before the loop,
        and live bits and counts are carried.
-     - ``make syn-ftab`` and ``make synth``: the update loop misses the slow corner by 238 ps alone and by 166 ps in the whole design, with the project's synthesis options (see the known issues)
+     - ``make syn-ftab`` and ``make synth``: the update loop misses the slow corner by 238 ps alone and by 117 ps in the whole design, with the project's synthesis options (see the known issues)
    * - DR-11
      - 2,048 disjoint source prefixes without a wildcard need 2,049
        classes with "no prefix", one more than 11 bits hold.

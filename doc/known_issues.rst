@@ -49,15 +49,17 @@ occupancy and runs 800 host inserts there, far too few to measure the
 target itself.
 
 ``make synth`` synthesizes the full-size design at the slow corner and
-misses the 2,222 ps clock by 166 ps, with a total negative slack of
-6.4 ns over 68 endpoints. 63 of them lie in the flow table's update loop
+misses the 2,222 ps clock by 117 ps, with a total negative slack of
+2.3 ns over 37 endpoints. 36 of them lie in the flow table's update loop
 (from ``ctx_f2`` to ``live_f3`` and ``live_ahead_f3`` in ``ard_ftab``),
 which also misses by 238 ps when the flow table is synthesized alone
-with the same options (``make syn-ftab``). The other 5 are in the
-per-rule counter pipeline (into ``c_low_reg`` of ``ard_verdict_cnt``) at
--34 ps, where the forwarded word and the 32-bit add were built as a
-ripple chain. Synthesis relaxes the whole clock once one path is out of
-reach, as its log says, so the counter path must be timed again after
+with the same options (``make syn-ftab``). The other is in the IPv6
+extension-header walk of the port 0 parser (from ``p3_onehot_reg`` to
+``l4_index_out`` in ``ard_parse_ext``) at -16 ps, where two header steps
+and the index offset share one cycle. Synthesis relaxes the whole clock
+once one path is out of reach, as its log says, and the margins of the
+other paths then move by some 70 ps with unrelated changes of the RTL.
+Every path outside the flow table must therefore be timed again after
 the flow-table loop is fixed.
 
 Weaknesses
