@@ -283,7 +283,7 @@ test: $(addprefix result-,$(TESTS))
 
 # Later flows
 
-synth pnr:
+pnr:
 	@echo "make $@: not available yet"
 	@exit 1
 

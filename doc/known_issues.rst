@@ -16,13 +16,8 @@ No test is known to fail.
 Flows not yet available
 -----------------------
 
-``make synth`` and ``make pnr`` stop with an error that says they are not
-available yet. The full-size design has not been synthesized or timed,
-and nothing has been placed or routed. The only timing figure is the
-flow table's unit run (``make syn-ftab``), which meets 450 MHz under the
-project's synthesis options with +22 ps of worst setup slack. That
-margin is small against the few hundred picoseconds by which results of
-that synthesis moved between small changes of the RTL.
+``make pnr`` stops with an error that says it is not available yet, and
+nothing has been placed or routed.
 
 Bounded flow-table proofs
 -------------------------
@@ -58,6 +53,20 @@ occupancy) is measured in the model at full scale (``make
 model-placement``) and on the RTL by ``make tb-churn`` (100,000 inserts
 at 85 %). ``tb-churn`` runs outside ``make test`` because it takes about
 460,000 cycles.
+
+``make synth`` synthesizes the full-size design at the slow corner and
+misses the 2,222 ps clock by 117 ps, with a total negative slack of
+2.3 ns over 37 endpoints. 36 of them lie in the flow table's update loop
+(from ``ctx_f2`` to ``live_f3`` and ``live_ahead_f3`` in ``ard_ftab``),
+which also misses by 238 ps when the flow table is synthesized alone
+with the same options (``make syn-ftab``). The other is in the IPv6
+extension-header walk of the port 0 parser (from ``p3_onehot_reg`` to
+``l4_index_out`` in ``ard_parse_ext``) at -16 ps, where two header steps
+and the index offset share one cycle. Synthesis relaxes the whole clock
+once one path is out of reach, as its log says, and the margins of the
+other paths then move by some 70 ps with unrelated changes of the RTL.
+Every path outside the flow table must therefore be timed again after
+the flow-table loop is fixed.
 
 Weaknesses
 ----------
