@@ -89,6 +89,7 @@ help:
 	@echo "make mutants-draw  add rows to the mutant table up to MUTANT_COUNT"
 	@echo "make mutants-prove  run the equivalence proofs of the mutant table"
 	@echo "make formal     run every proof; make formal-NAME runs one"
+	@echo "make model-label-sizes  size the label search and a four-stage trie for the label sets"
 	@echo "make coverage | synth | pnr"
 	@echo "make clean"
 
@@ -211,6 +212,7 @@ test-model_selftest: model-selftest
 test-model_placement: model-placement
 
 LBLGEN := $(MODEL_BUILD)/ard_lblgen
+LBLSIZE := $(MODEL_BUILD)/ard_lblsize
 .PHONY: test-label test-label_model test-rfc
 test-label: label-test
 test-label_model: label-model-test

@@ -85,3 +85,23 @@ rfc-test: $(RFC_BIN)
 	    || { tail -30 $$log; echo "rfc: seed $$seed FAILED"; exit 1; }; \
 	  grep "results (" $$log; \
 	done
+
+# Sizes of the label search against a four-stage trie, outside make test.
+# The sets are those of label-model-test: same generator, modes and seeds.
+LBLSIZE ?= build/model/ard_lblsize
+
+.PHONY: model-label-sizes
+model-label-sizes: $(LBLGEN) $(LBLSIZE)
+	@sets=""; \
+	for mode in $(LABEL_MODES); do \
+	  for set in 0 1 2 3; do \
+	    seed=$$(( $(LABEL_SEED) * 4 + set )); \
+	    dir=$(LABEL_OUT)/sizes/$$mode/set$$set; \
+	    mkdir -p $$dir; \
+	    $(LBLGEN) $$seed $(LABEL_PREFIXES) $$mode $$dir \
+	      || { echo "label sizes: table compiler failed for mode $$mode"; exit 1; }; \
+	    sets="$$sets $$mode/set$$set/seed$$seed=$$dir"; \
+	  done; \
+	done; \
+	echo "label sizes: measuring $(words $(LABEL_MODES)) modes, 4 sets each"; \
+	$(LBLSIZE) $$sets | tee $(LABEL_OUT)/sizes/report.txt
