@@ -123,6 +123,95 @@ holds 128 entries, more than the packets that can start within L cycles.
 A bound checker asserts that the ring entry has been written before the
 packet's first beat leaves.
 
+Labels
+------
+
+Each address lane of ``ard_label`` is a complete tree of 9-way nodes
+over the 129-bit address line, in four levels of 1, 9, 81 and 729 nodes.
+A node holds eight sorted 129-bit boundaries, the line is compared with
+all eight at once, and the number of boundaries at or below it picks one
+of nine children (node x 9 + branch). The 729 level-4 nodes carry 6,561
+leaves. Because 2,048 prefixes split the line into at most 4,097
+intervals, any 2,048 prefixes fit, and a lane takes 924,972 bits per
+bank whatever the prefixes are.
+
+The requirements name a four-stage multibit trie. Its four strides must
+add up to 129 bits, so at least one is 33 bits or more and its nodes
+hold 2^33 entries each. ``make model-label-sizes`` sizes both structures
+for the prefix sets of the label tests. It draws the four sets of every
+mode of ``label_model`` at seed 1 (2,048 prefixes each, with the same
+generator and seeds), compiles them and measures the node images. For
+every set it also finds the four strides that give the trie the fewest
+entries (controlled prefix expansion over the nodes that the set
+creates). A trie entry is counted as 12 bits ({uncovered, label}) with
+no child pointer, so the trie figures are lower bounds.
+
+.. list-table:: Label structure sizes (``make model-label-sizes``, seed 1, four sets per mode)
+   :header-rows: 1
+
+   * - Mode
+     - Best trie strides
+     - Trie entries
+     - Trie memory
+     - Intervals
+     - Level-4 nodes needed
+   * - ``v4``
+     - 17-8-8-96
+     - 515,840 to 544,512
+     - 6.2 to 6.5 Mbit
+     - 3,468 to 3,519
+     - 386 to 391
+   * - ``v6``
+     - 39-30-30-30
+     - 2,536,178,188,288 to 2,623,151,276,032
+     - 30,434 to 31,478 Gbit
+     - 3,648 to 3,675
+     - 406 to 409
+   * - ``mixed``
+     - 39-30-30-30
+     - 1,579,474,223,104 to 1,678,258,470,912
+     - 18,954 to 20,139 Gbit
+     - 3,601 to 3,626
+     - 401 to 403
+   * - ``nested``
+     - 37-31-31-30, 36-32-31-30, 36-31-31-31
+     - 357,556,027,392 to 421,980,536,832
+     - 4,291 to 5,064 Gbit
+     - 3,011 to 3,127
+     - 335 to 348
+   * - ``disjoint``
+     - 29-18-18-64
+     - 1,062,207,488 to 1,082,654,720
+     - 13 Gbit
+     - 4,097
+     - 456
+   * - ``wild``
+     - 39-30-30-30
+     - 1,579,474,223,104 to 1,677,184,729,088
+     - 18,954 to 20,126 Gbit
+     - 3,595 to 3,621
+     - 400 to 403
+   * - Any 2,048 prefixes
+     - 40-29-30-30
+     - at least 6,597,069,766,656
+     - at least 79,165 Gbit
+     - at most 4,097
+     - at most 456
+
+The 9-way search takes 924,972 bits per lane and bank in every row. The
+nodes needed are those that a tree filled from the left would use, and
+they were 5 or 6 of 9 at level 2 and 38 to 51 of 81 at level 3. The
+table compiler spreads the intervals over all 6,561 leaves instead, so
+every level-4 node holds a boundary.
+
+The trie row for any 2,048 prefixes is the best-stride trie of one set
+that every trie of that capacity must hold: 2,048 IPv6 /128 prefixes
+that differ in their first 11 address bits. The per-set trie figures use
+strides chosen for each set, which hardware with fixed strides cannot
+do, so a trie built for every set must be sized for that worst case.
+Note that the run covered only these 24 generated sets and the one
+worst-case set, with no prefix lists taken from real rule sets.
+
 Flow table
 ----------
 

@@ -103,6 +103,16 @@ The results below are at seed 1.
        buckets by 4 ways (emptier bucket)
      - 1.76 in 10,000 for the chosen geometry, 3,069 in 10,000 for two
        tables of 4K by 4
+   * - ``model-label-sizes``
+     - The 24 prefix sets of ``label_model`` (six modes, four sets each,
+       2,048 prefixes) compiled and measured as the 9-way search, and each
+       sized as a four-stage trie at its best strides. It fails when a set
+       is rejected, a file cannot be read or a set makes more than 4,097
+       intervals.
+     - At most 4,097 intervals, in 924,972 bits per lane and bank. The
+       trie needs 515,840 to 2,623,151,276,032 entries, and at least
+       6,597,069,766,656 for any 2,048 prefixes. The Labels section of the
+       architecture document has the table.
 
 ``model-placement`` also runs in ``make test``.
 
