@@ -426,9 +426,13 @@ int main(int argc, char **argv)
            ARD_LINE_W, (ARD_LINE_W + STAGES - 1) / STAGES,
            (ARD_LINE_W + STAGES - 1) / STAGES);
     print_trie("trie, 2,048 IPv6 /128 distinct in 11 bits", &t);
-    printf("  9-way: %s intervals at most, %s leaves, %s bits per lane and "
-           "bank\n",
-           grouped(MAX_INTERVALS, text[0]), grouped(ARD_LBL_LEAVES, text[1]),
+    printf("  9-way: %s intervals at most, nodes needed %u %u %u %u, %s "
+           "leaves, %s bits per lane and bank\n",
+           grouped(MAX_INTERVALS, text[0]), 1u,
+           (MAX_INTERVALS + ARD_LBL_L4_NODES - 1) / ARD_LBL_L4_NODES,
+           (MAX_INTERVALS + ARD_LBL_L3_NODES - 1) / ARD_LBL_L3_NODES,
+           (MAX_INTERVALS + ARD_LBL_WAYS - 1) / ARD_LBL_WAYS,
+           grouped(ARD_LBL_LEAVES, text[1]),
            grouped(search_bits, text[2]));
     printf("ard_lblsize: %d sets, at most %s intervals\n", argc - 1,
            grouped(most_intervals, text[0]));
