@@ -46,6 +46,18 @@ Tests
    * - ``smoke``, ``reset``, ``flows``, ``rules``, ``handshake``, ``rate``,
        ``commit``, ``overlay``, ``refuse``, ``flood``, ``ageing``
      - Top-level tests against the reference model
+   * - ``overrun``
+     - Minimum-size frames back to back on both ports at once, so that both
+       key FIFOs fill and keys are dropped with reason OVERRUN. Each
+       packet's reason is checked against the slot rule of the
+       specification as well as the model, then line rate follows with no
+       overrun
+   * - ``cntsweep``
+     - A CNT_CLEAR of every rule under traffic on both ports, with two of
+       the rules in overlay slots 128 and 255 so that the sweep reaches
+       them late. Each count must lie between the packets that left after
+       the completion and those that left after the push, in whole packets,
+       and later packets must add as in the model
    * - ``review_*``
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
@@ -171,7 +183,7 @@ Features
        ``cp_exc_l3_trunc``, ``cp_exc_l4_trunc``, ``cp_exc_tcp_hdr``,
        ``cp_exc_late``, ``cp_reason_exception``
    * - Slot rotation, key queues and overruns
-     - ``slotvd``, ``rate``, ``flood``
+     - ``slotvd``, ``rate``, ``flood``, ``overrun``
      - ``cp_keyq_depth8``, ``cp_keyq_both_depth8``, ``cp_keyq_park``,
        ``cp_keyq_overrun``, ``cp_reason_overrun``
    * - Maintenance slot and host command spacing
@@ -247,7 +259,7 @@ Features
      - ``cp_commit_flip_inflight``, ``cp_commit_behind_flush``,
        ``cp_commit_waits_reval``, ``cp_commit_waits_init``
    * - Per-rule counters
-     - ``slotvd``, ``ovlctl``, ``flows``
+     - ``slotvd``, ``ovlctl``, ``flows``, ``cntsweep``
      - ``cp_cnt_read_update_pending``, ``cp_cnt_read_forwarded``,
        ``cp_cnt_update_forwarded``, ``cp_cnt_sweep_with_update``
    * - Drop log

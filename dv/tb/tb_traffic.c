@@ -217,6 +217,17 @@ tb_pkt *tb_send_at(int port, const uint8_t *data, unsigned len,
     return tb_queue(port, data, len, mac_error, NULL, first_cycle);
 }
 
+tb_pkt *tb_send_burst(int port_index, const uint8_t *data, unsigned len)
+{
+    const tb_port *port = &ports[port_index];
+    int64_t start = tb_earliest();
+
+    if (start < port->last_cycle + 1) {
+        start = port->last_cycle + 1;
+    }
+    return tb_queue(port_index, data, len, 0, NULL, start);
+}
+
 static void tb_put_beat(const tb_pkt *pkt, unsigned k, svBitVecVal *data,
                         svBitVecVal *keep, svBit *last, svBit *user)
 {

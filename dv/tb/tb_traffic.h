@@ -75,6 +75,10 @@ tb_pkt *tb_send(int port, const uint8_t *data, unsigned len, int mac_error,
 tb_pkt *tb_send_at(int port, const uint8_t *data, unsigned len,
                    int mac_error, int64_t first_cycle);
 
+/* Queue a frame whose first beat follows the port's previous beat at once,
+ * faster than the link allows, to fill the key FIFO */
+tb_pkt *tb_send_burst(int port, const uint8_t *data, unsigned len);
+
 /* Earliest cycle at which the next frame of a port can start */
 int64_t tb_port_next_start(int port);
 
