@@ -51,6 +51,17 @@ VERILATOR_TEST_FLAGS := --binary --assert --timing \
   -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
   $(addprefix -I,$(INCLUDE_DIRS)) -j $(BUILD_JOBS)
 VERILATOR_RUN_FLAGS = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# Coverage builds. With COVERAGE=1 every Verilator test is built with line
+# and user coverage and the cover modules bound in, and leaves its data for
+# make coverage. The variable is kept out of the environment so that the
+# mutation flow, which starts make afresh in its copies, builds plain tests.
+COVERAGE ?= 0
+unexport COVERAGE
+COV_VFLAGS := --coverage-line --coverage-user -Irtl -f dv/coverage/cover.f
+ifeq ($(COVERAGE),1)
+VERILATOR_TEST_FLAGS += $(COV_VFLAGS)
+endif
 RAM_MACRO_FLAGS := -D$(RAM_MACRO_DEFINE) -f $(RAM_MACRO_MODELS)
 
 top_of = $(word 1,$(subst :, ,$(1)))
@@ -88,7 +99,8 @@ help:
 	@echo "make mutants    run the mutant rows of the units in MUTANT_UNITS"
 	@echo "make mutants-draw  add rows to the mutant table up to MUTANT_COUNT"
 	@echo "make mutants-prove  run the equivalence proofs of the mutant table"
-	@echo "make coverage | formal | synth | pnr"
+	@echo "make coverage   merge and check the coverage of make COVERAGE=1 test"
+	@echo "make formal | synth | pnr"
 	@echo "make clean"
 
 all: lint elab test
@@ -166,6 +178,7 @@ test-$(1):
 	  --Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 	@echo "test $(1): running with seed $(SEED)"
+	@rm -f $(BUILD)/$(1)/coverage.dat
 	cd $(BUILD)/$(1) && ./V$(2) $(VERILATOR_RUN_FLAGS) +top_dir=$(CURDIR) $(6)
 endef
 
@@ -189,6 +202,15 @@ MODEL_BUILD := $(BUILD)/model
 LABEL_OUT := $(BUILD)/unit/label
 FTAB_ROOT := $(CURDIR)
 FTAB_BUILD := $(abspath $(BUILD))/ftab-smoke
+
+# Coverage builds keep their own binaries where a build is reused
+ifeq ($(COVERAGE),1)
+LABEL_OUT := $(BUILD)/unit/label-cov
+TB_BUILD := $(BUILD)/tb-cov
+PARSE_EXTRA_VFLAGS := -Irtl -f dv/coverage/cover.f
+LABEL_EXTRA_VFLAGS := $(COV_VFLAGS)
+FTAB_EXTRA_VFLAGS := $(COV_VFLAGS)
+endif
 TEST_MAKEFILES := \
   dv/model/model.mk \
   dv/unit/slotvd/slotvd.mk \

@@ -42,6 +42,10 @@ TB_RUN_FLAGS = +seed=$(TB_SEED) +verilator+seed+$(TB_SEED) \
   +verilator+rand+reset+2 +cases=$(abspath $(TB_GEN)) \
   +sources=$(abspath $(TB_CASE_DIR))
 
+# Every run of a coverage build writes its own data file, named by target
+TB_COVERAGE_DIR := $(TB_BUILD)/coverage
+TB_COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(TB_COVERAGE_DIR)/$@.dat)
+
 .PHONY: tb-build tb-cases tb-all $(addprefix tb-,$(TB_TESTS))
 
 vpath %.c $(TB_DIR) $(TB_TEST_DIR) $(MODEL_DIR)
@@ -81,7 +85,8 @@ tb-build: $(TB_SIM)
 define tb_run_rule
 tb-$(1): $(TB_SIM) $(TB_SO) tb-cases
 	@echo "tb $(1): running with seed $(TB_SEED)"
-	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) 2>&1 | tee $(TB_BUILD)/$(1).log
+	@mkdir -p $(TB_COVERAGE_DIR)
+	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) $(TB_COVERAGE_FLAGS) 2>&1 | tee $(TB_BUILD)/$(1).log
 endef
 
 $(foreach test,$(TB_TESTS),$(eval $(call tb_run_rule,$(test))))

@@ -10,7 +10,7 @@ FTAB_SOURCES  = $(FTAB_ROOT)/rtl/ard_ram_1r1w.v \
 FTAB_VFLAGS   = --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
                 -I$(FTAB_ROOT)/rtl -I$(FTAB_ROOT)/dv/unit/ftab/smoke \
                 --top-module ftab_smoke_tb --output-split 5000 --output-split-cfuncs 500 \
-                -CFLAGS -O1 -j $(shell nproc)
+                -CFLAGS -O1 -j $(shell nproc) $(FTAB_EXTRA_VFLAGS)
 
 # Layout name and its parameters
 FTAB_LAYOUTS    = full small
@@ -39,7 +39,7 @@ ftab-age:
 	@mkdir -p $(FTAB_BUILD)/age
 	@echo "ftab-age: building"
 	verilator --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME -I$(FTAB_ROOT)/rtl \
-	  --top-module age_smoke_tb -Mdir $(FTAB_BUILD)/age $(FTAB_AGE_SOURCES) \
+	  $(FTAB_EXTRA_VFLAGS) --top-module age_smoke_tb -Mdir $(FTAB_BUILD)/age $(FTAB_AGE_SOURCES) \
 	  > $(FTAB_BUILD)/age/build.log 2>&1 || { tail -20 $(FTAB_BUILD)/age/build.log; exit 1; }
 	@echo "ftab-age: running"
 	cd $(FTAB_BUILD)/age && ./Vage_smoke_tb +verilator+error+limit+20 > run.log 2>&1; \

@@ -84,7 +84,8 @@ endef
 parse-test: $(PARSE_BIN) $(PARSE_STAMP)
 	$(call parse_runs,$(PARSE_BIN),)
 
-test-parse: parse-test
+# Coverage builds run the same scenarios on the coverage binary
+test-parse: $(if $(filter 1,$(COVERAGE)),parse-coverage,parse-test)
 
 # Line and user coverage of the parser over the same runs
 parse-coverage: $(PARSE_COV_BIN) $(PARSE_STAMP)
