@@ -42,9 +42,9 @@ TB_RUN_FLAGS = +seed=$(TB_SEED) +verilator+seed+$(TB_SEED) \
   +verilator+rand+reset+2 +cases=$(abspath $(TB_GEN)) \
   +sources=$(abspath $(TB_CASE_DIR))
 
-# Every run of a coverage build writes its own data file, named by target
+# Every run of a coverage build writes a data file of its own
 TB_COVERAGE_DIR := $(TB_BUILD)/coverage
-TB_COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(TB_COVERAGE_DIR)/$@.dat)
+tb_coverage_flags = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(TB_COVERAGE_DIR)/$(1).dat)
 
 .PHONY: tb-build tb-cases tb-all $(addprefix tb-,$(TB_TESTS))
 
@@ -86,7 +86,7 @@ define tb_run_rule
 tb-$(1): $(TB_SIM) $(TB_SO) tb-cases
 	@echo "tb $(1): running with seed $(TB_SEED)"
 	@mkdir -p $(TB_COVERAGE_DIR)
-	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) $(TB_COVERAGE_FLAGS) 2>&1 | tee $(TB_BUILD)/$(1).log
+	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) $(call tb_coverage_flags,tb-$(1)) 2>&1 | tee $(TB_BUILD)/$(1).log
 endef
 
 $(foreach test,$(TB_TESTS),$(eval $(call tb_run_rule,$(test))))

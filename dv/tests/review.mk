@@ -23,7 +23,7 @@ define review_run_rule
 tb-review-$(1): $(TB_SIM) $(TB_SO) $(REVIEW_CASE_STAMPS)
 	@echo "tb review_$(1): running with seed $(TB_SEED)"
 	@mkdir -p $(TB_COVERAGE_DIR)
-	$(TB_SIM) +test=review_$(1) $(TB_RUN_FLAGS) $(TB_COVERAGE_FLAGS) 2>&1 \
+	$(TB_SIM) +test=review_$(1) $(TB_RUN_FLAGS) $(call tb_coverage_flags,tb-review-$(1)) 2>&1 \
 	  | tee $(TB_BUILD)/review_$(1).log
 endef
 
