@@ -24,17 +24,8 @@ and nothing has been placed or routed. The only timing figure is the
 flow table's unit run (``make syn-ftab``), which meets 450 MHz only with
 the synthesis tool's speed goal.
 
-Coverage and mutants outside CI
--------------------------------
-
-``make coverage`` runs every unit and top-level test with Verilator's
-coverage and measured 99.0 % of the RTL's line points and 99.7 % of its
-branch points, but it fails, because 2 of the 95 cover points of the
-test plan are never hit: ``cp_keyq_both_depth8`` (both key FIFOs full in
-one cycle, which needs overrun-rate traffic on both ports at once) and
-``cp_cnt_sweep_with_update`` (a packet counted while a CNT_CLEAR of every
-rule sweeps the counters). The run takes about 22 minutes on 8 cores, so
-it is not part of the CI command yet.
+Mutants outside CI
+------------------
 
 ``make mutants`` in CI runs the rows of the parser, slot, verdict, label,
 RFC, overlay and control units. The rows of the flow table and the state

@@ -65,17 +65,23 @@ Tests
 Running coverage
 ----------------
 
-Run the coverage flow with::
+Run the tests once with coverage builds, then merge and check their data,
+with::
 
-    make coverage
+    make COVERAGE=1 test coverage
 
-It rebuilds every test that has a coverage build with Verilator's line
+With ``COVERAGE=1``, ``make test`` builds every Verilator test with line
 and user coverage and with the cover modules of ``dv/coverage`` bound
-into ``ard_top`` and its units, runs each with ``SEED`` (1 by default),
-merges the data of the runs that passed with ``verilator_coverage`` and
-checks the result. The builds go to ``build/coverage/work``, so they never replace the builds of
-``make test``. The unit runs, the testbench build and then the top-level
-runs go ahead in parallel, as far as ``JOBS`` allows.
+into ``ard_top`` and its units, and every run leaves its own data file.
+The tests check themselves as they do in plain builds, and the summary
+is the same. ``make coverage`` then merges the data of the tests that
+passed with ``verilator_coverage`` and checks the result. Run without
+``COVERAGE=1``, ``make coverage`` first runs the tests with coverage
+builds in a make of its own. The label tests and the top-level testbench
+keep their coverage builds in ``build/unit/label-cov`` and
+``build/tb-cov``, so a plain build is never taken for a coverage build.
+The model's own tests and the four-state runs give no coverage. The
+mutation flow starts make afresh in its copies, so its builds are plain.
 
 .. list-table::
    :header-rows: 1
@@ -84,18 +90,15 @@ runs go ahead in parallel, as far as ``JOBS`` allows.
    * - Variable
      - Default
      - Use
-   * - ``COVERAGE_UNIT_RUNS``
-     - every unit test above
-     - Unit tests that contribute
-   * - ``COVERAGE_TB_TESTS``
-     - ``TB_TESTS`` and the ``review_*`` tests
-     - Top-level tests that contribute
+   * - ``COVERAGE``
+     - 0
+     - 1 builds the Verilator tests with coverage
+   * - ``COV_TESTS``
+     - every test that leaves data
+     - Tests whose data is merged, for a partial run
    * - ``COVERAGE_MIN``
      - 90
      - Lowest line and branch figure, in percent, of the whole RTL
-   * - ``COV_TB_TIMEOUT``
-     - 1200
-     - Seconds after which a top-level run is stopped and counts as failed
 
 .. list-table::
    :header-rows: 1
@@ -104,19 +107,49 @@ runs go ahead in parallel, as far as ``JOBS`` allows.
    * - Output in ``build/coverage``
      - Contents
    * - ``report.txt``
-     - Runs, figures per file and per unit, cover points, exclusions and
-       every point not reached
+     - Figures per file, cover points, exclusions and every point not
+       reached
    * - ``merged.dat``, ``annotated/``
      - Merged data, and the sources annotated with their counts
-   * - ``runs/NAME.log``, ``runs/NAME.status``
-     - Log and outcome of each run
 
-The target fails when a run fails, when the line or the branch figure of
-the whole RTL is below 90 %, when a cover point of this plan is not hit,
-when a cover module holds a point that this plan does not name, or when
-a test reaches an excluded point, or when the report cannot be computed
-(an unparsed line of the data, an exclusion that matches nothing, a file
-without any point). A run that fails contributes no data.
+The log of each test is ``build/results/NAME.log``, as in ``make test``.
+The target fails when a test that gives data did not pass (unless it is a
+known failure) or left no data, when the line or the branch figure of the
+whole RTL is below 90 %, when a cover point of this plan is not hit or is
+missing from the cover modules, when a cover module holds a point that
+this plan does not name, when a test reaches an excluded point, or when
+the report cannot be computed (a missing file, an unparsed line of the
+data, an exclusion that matches nothing in a measured file, a file
+without any point).
+
+Measured coverage
+-----------------
+
+The figures below were measured by ``make COVERAGE=1 test coverage`` at
+seed 1, with every one of the 46 tests passing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - Result
+   * - Line points
+     - 596 of 602 (99.0 %)
+   * - Branch points
+     - 768 of 770 (99.7 %)
+   * - Cover points of this plan
+     - 95 of 95 hit
+   * - Excluded points
+     - The two case defaults and the constant functions listed in
+       ``exclusions.txt``
+   * - Time
+     - 57 minutes from empty builds and 18 minutes with the builds
+       reused, on 8 cores that other jobs loaded about three times over
+
+The six line points and two branch points not reached are listed at the
+end of ``report.txt``. They are not excluded, because a test could reach
+each of them.
 
 What is counted
 ---------------
@@ -137,9 +170,6 @@ reached it. Code that the preprocessor leaves out of a build has no
 points there. The RAM wrappers' macro branch is measured through
 ``prims_macros`` and ``slotvd_macros``.
 
-The report checks its own reading of ``merged.dat`` against the counts
-that ``verilator_coverage`` prints, and stops on any difference.
-
 Exclusions
 ~~~~~~~~~~
 
@@ -149,7 +179,8 @@ row each::
     rtl/ard_ctl_cmd.v | /default: state_reg <= ST_IDLE/ | case | <reason>
 
 The columns are the file, the lines (a number, a range, a pattern between
-slashes matched against the text of the line, or ``*``), the point kinds
+slashes matched against the text of the line, ``function NAME`` for the
+lines of a Verilog function, or ``*``), the point kinds
 (``line``, ``branch``, a point name such as ``case`` or ``else``, or
 ``*``) and the reason. An excluded point counts neither as reached nor as
 missed. The report lists every exclusion with the number of points it

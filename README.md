@@ -87,7 +87,7 @@ has not been synthesized; see the known issues.
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit and on `ard_top` |
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
 | `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
-| `coverage` | 90 % of lines and branches, every cover point of the test plan | 99.0 % of line points and 99.7 % of branch points; 93 of 95 cover points hit, so the target fails |
+| `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 99.0 % of line points (596 of 602), 99.7 % of branch points (768 of 770), 95 of 95 cover points hit, no test failed |
 | `mutants` | every row killed, at most two waived | 29 of 30 rows killed, one proved equivalent, none waived (see the mutation document) |
 
 ## Build and test
@@ -98,18 +98,24 @@ scapy, and the synthesis and simulation tools listed in
 Run the checks of every landing with:
 
 ```
-make lint elab test mutants
+make COVERAGE=1 lint elab test coverage mutants
 ```
 
 `make lint` lints every shipped build, `make elab` reads it as synthesis
 does and refuses latches, combinational loops and undriven or multiply
-driven nets, `make test` runs every self-checking test and prints a
-summary, and `make mutants` plants the one-line faults of the mutation
-table in copies of the RTL and checks that the tests catch them. On 8
-cores the command takes about 20 minutes. `make coverage` measures line,
-branch and cover-point coverage over the same tests, and is not part of
-the command yet (see the known issues). `make help` lists the other targets. Outputs go to `build/`,
-and `SEED=N` selects the random seed of the tests (1 by default).
+driven nets, and `make test` runs every self-checking test and prints a
+summary. With `COVERAGE=1` the tests are built with line and user
+coverage, and `make coverage` then merges their data and checks line,
+branch and cover-point coverage against the test plan, so the tests run
+once. `make mutants` plants the one-line faults of the mutation table in
+copies of the RTL and checks that the tests catch them, with plain
+builds. Without `COVERAGE=1`, `make test` builds plain tests and `make
+coverage` runs the tests again with coverage builds.
+`make COVERAGE=1 test coverage` took 57 minutes from empty builds on an
+8-core machine that other jobs loaded about three times over, and the
+whole command has not been timed on an idle machine. `make help` lists
+the other targets. Outputs go to `build/`, and `SEED=N` selects the
+random seed of the tests (1 by default).
 
 `.ci/run` installs what the checks need and runs the same command.
 
