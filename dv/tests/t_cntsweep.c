@@ -1,5 +1,6 @@
 /* Packets counted while a counter clear of every rule sweeps */
 
+#include <stdio.h>
 #include <string.h>
 
 #include "tb_check.h"
