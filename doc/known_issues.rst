@@ -28,17 +28,8 @@ from reset, and they narrow the TCP numbers and the timeouts to 4 bits
 is updated several times before it expires, and sequence wrap are left to
 simulation.
 
-Coverage and mutants outside CI
--------------------------------
-
-``make coverage`` runs every unit and top-level test with Verilator's
-coverage and measured 99.0 % of the RTL's line points and 99.7 % of its
-branch points, but it fails, because 2 of the 95 cover points of the
-test plan are never hit: ``cp_keyq_both_depth8`` (both key FIFOs full in
-one cycle, which needs overrun-rate traffic on both ports at once) and
-``cp_cnt_sweep_with_update`` (a packet counted while a CNT_CLEAR of every
-rule sweeps the counters). The run takes about 22 minutes on 8 cores, so
-it is not part of the CI command yet.
+Mutants outside CI
+------------------
 
 ``make mutants`` runs every row of the table in CI, the flow-table and
 state rows included. The equivalence proof of m17 takes about 14

@@ -7,7 +7,7 @@ TB_BUILD ?= $(BUILD)/tb
 TB_GEN := $(TB_BUILD)/cases
 TB_SEED ?= $(SEED)
 TB_TESTS := smoke flows rules handshake rate commit overlay refuse flood \
-  ageing reset capacity
+  ageing reset capacity overrun cntsweep
 
 # Bound checkers of the units, with assertions on
 TB_SVA ?= $(wildcard rtl/sva/*_chk.sv) $(wildcard rtl/sva/*_bind.sv)
@@ -42,6 +42,10 @@ TB_RUN_FLAGS = +seed=$(TB_SEED) +verilator+seed+$(TB_SEED) \
   +verilator+rand+reset+2 +cases=$(abspath $(TB_GEN)) \
   +sources=$(abspath $(TB_CASE_DIR))
 
+# Every run of a coverage build writes a data file of its own
+TB_COVERAGE_DIR := $(TB_BUILD)/coverage
+tb_coverage_flags = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(TB_COVERAGE_DIR)/$(1).dat)
+
 .PHONY: tb-build tb-cases tb-all $(addprefix tb-,$(TB_TESTS))
 
 vpath %.c $(TB_DIR) $(TB_TEST_DIR) $(MODEL_DIR)
@@ -55,7 +59,7 @@ $(TB_SO): $(TB_SO_OBJ)
 
 # Traffic captures, written by the generators at build time
 TB_CASE_SCRIPTS := $(addprefix $(TB_CASE_DIR)/,flows.py handshake.py rate.py \
-  random_keys.py flood.py ageing.py)
+  random_keys.py flood.py ageing.py overrun.py cntsweep.py)
 TB_CASE_STAMPS := $(patsubst $(TB_CASE_DIR)/%.py,$(TB_GEN)/%.done,$(TB_CASE_SCRIPTS))
 
 $(TB_GEN)/%.done: $(TB_CASE_DIR)/%.py $(TB_CASE_DIR)/tbcase.py
@@ -81,7 +85,8 @@ tb-build: $(TB_SIM)
 define tb_run_rule
 tb-$(1): $(TB_SIM) $(TB_SO) tb-cases
 	@echo "tb $(1): running with seed $(TB_SEED)"
-	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) 2>&1 | tee $(TB_BUILD)/$(1).log
+	@mkdir -p $(TB_COVERAGE_DIR)
+	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) $(call tb_coverage_flags,tb-$(1)) 2>&1 | tee $(TB_BUILD)/$(1).log
 endef
 
 $(foreach test,$(TB_TESTS),$(eval $(call tb_run_rule,$(test))))

@@ -196,14 +196,19 @@ static tb_pkt *tb_queue(int port_index, const uint8_t *data, unsigned len,
     return pkt;
 }
 
-tb_pkt *tb_send_unpaced(int port, const uint8_t *data, unsigned len,
-                        int64_t first_cycle)
+/* Earliest cycle of a frame that ignores the link's pacing */
+static int64_t tb_burst_start(int port)
 {
     int64_t start = ports[port].last_cycle + 1;
 
-    if (start < tb_earliest()) {
-        start = tb_earliest();
-    }
+    return start < tb_earliest() ? tb_earliest() : start;
+}
+
+tb_pkt *tb_send_unpaced(int port, const uint8_t *data, unsigned len,
+                        int64_t first_cycle)
+{
+    int64_t start = tb_burst_start(port);
+
     if (first_cycle < start) {
         tb_fail("port %d: a frame cannot start at cycle %lld (earliest %lld)",
                 port, (long long)first_cycle, (long long)start);
@@ -231,6 +236,11 @@ tb_pkt *tb_send_at(int port, const uint8_t *data, unsigned len,
         return NULL;
     }
     return tb_queue(port, data, len, mac_error, NULL, first_cycle);
+}
+
+tb_pkt *tb_send_burst(int port, const uint8_t *data, unsigned len)
+{
+    return tb_queue(port, data, len, 0, NULL, tb_burst_start(port));
 }
 
 static void tb_put_beat(const tb_pkt *pkt, unsigned k, svBitVecVal *data,
