@@ -1,6 +1,9 @@
 # Formal proofs
 
 SBY ?= sby
+
+# Solvers and front end that the proofs call through SymbiYosys
+REQUIRED_TOOLS += $(SBY) yosys yosys-abc yices-smt2 bitwuzla
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 
 # Proofs as name:configuration:task

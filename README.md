@@ -98,7 +98,7 @@ scapy, and the synthesis and simulation tools listed in
 Run the checks of every landing with:
 
 ```
-make COVERAGE=1 lint elab test coverage mutants
+make COVERAGE=1 lint elab test coverage formal mutants
 ```
 
 `make lint` lints every shipped build, `make elab` reads it as synthesis
