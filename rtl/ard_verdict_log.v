@@ -40,8 +40,8 @@ module ard_verdict_log #(
   localparam META_BEAT_W = 78;
   localparam META_SECOND = 78;
 
-  // Output queue: last, keep, data
-  localparam OUT_W = 1 + BEAT_W;
+  // Output queue: port, last, keep, data
+  localparam OUT_W = 2 + BEAT_W;
   localparam OUT_DEPTH = 4;
   localparam OUT_AW = 2;
   localparam [OUT_AW:0] OUT_FULL = OUT_DEPTH;
@@ -82,6 +82,8 @@ module ard_verdict_log #(
   wire                   data_issue;
   wire                   data_last;
   wire [     BEAT_W-1:0] issue_beat;
+  wire                   out_take;
+  wire [            1:0] record_out;
 
   reg  [            1:0] log_drop_reg;
 
@@ -108,6 +110,7 @@ module ard_verdict_log #(
       .beat_rd_en    (beat_rd_en[0]),
       .beat_rd_second(second_reg),
       .beat_rd_data  (beat0_rd_data),
+      .record_out    (record_out[0]),
       .log_drop      (port_drop[0])
   );
 
@@ -133,6 +136,7 @@ module ard_verdict_log #(
       .beat_rd_en    (beat_rd_en[1]),
       .beat_rd_second(second_reg),
       .beat_rd_data  (beat1_rd_data),
+      .record_out    (record_out[1]),
       .log_drop      (port_drop[1])
   );
 
@@ -186,8 +190,8 @@ module ard_verdict_log #(
   // Queue the issued beat
   assign issue_beat = issue_port_reg ? beat1_rd_data : beat0_rd_data;
   assign out_s_data = issue_meta_reg ?
-      {1'b0, {KEEP_W{1'b1}}, {(DATA_W - META_BEAT_W) {1'b0}}, issue_meta_word_reg} :
-      {issue_last_reg, issue_beat};
+      {issue_port_reg, 1'b0, {KEEP_W{1'b1}}, {(DATA_W - META_BEAT_W) {1'b0}}, issue_meta_word_reg} :
+      {issue_port_reg, issue_last_reg, issue_beat};
 
   ard_fifo #(
       .WIDTH (OUT_W),
@@ -205,10 +209,14 @@ module ard_verdict_log #(
       .count  (out_count)
   );
 
-  assign m_axis_log_tdata  = out_m_data[0+:DATA_W];
-  assign m_axis_log_tkeep  = out_m_data[DATA_W+:KEEP_W];
-  assign m_axis_log_tlast  = out_m_data[BEAT_W];
+  assign m_axis_log_tdata = out_m_data[0+:DATA_W];
+  assign m_axis_log_tkeep = out_m_data[DATA_W+:KEEP_W];
+  assign m_axis_log_tlast = out_m_data[BEAT_W];
   assign m_axis_log_tvalid = out_valid && aresetn;
+
+  // Free a port's store place once its record's last beat is taken
+  assign out_take = out_valid && m_axis_log_tready && out_m_data[BEAT_W];
+  assign record_out = {out_take && out_m_data[BEAT_W+1], out_take && !out_m_data[BEAT_W+1]};
 
   // Count discards of both ports
   always @(posedge aclk) begin

@@ -24,6 +24,7 @@ module ard_verdict_log_port #(
     input  wire                               beat_rd_en,
     input  wire                               beat_rd_second,
     output wire [`ARD_KEEP_W+`ARD_DATA_W-1:0] beat_rd_data,
+    input  wire                               record_out,
     output wire                               log_drop
 );
 
@@ -36,6 +37,7 @@ module ard_verdict_log_port #(
   localparam META_W = 79;
   localparam META_DEPTH = 16;
   localparam META_AW = 4;
+  localparam [META_AW:0] HELD_FULL = META_DEPTH;
 
   // Data RAM: two beats per record slot
   localparam RECORD_AW = META_AW;
@@ -48,8 +50,10 @@ module ard_verdict_log_port #(
   reg  [RECORD_AW-1:0] rd_record_reg;
   reg  [         31:0] first_time_reg;
   reg                  log_drop_reg;
+  reg  [    META_AW:0] held_reg;
+  reg                  room_reg;
 
-  wire                 meta_ready;
+  wire [    META_AW:0] held_next;
   wire                 start;
   wire                 keep_first;
   wire                 write_second;
@@ -58,14 +62,15 @@ module ard_verdict_log_port #(
   wire [         15:0] record_length;
   wire [   META_W-1:0] meta_word;
 
-  // The occupancy is read by the bound checker only
+  // The occupancy and ready are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  wire                 meta_ready;
   wire [    META_AW:0] meta_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decide at the first beat whether the record fits
   assign start        = exit_valid && exit_first && log_enable && !exit_verdict[`ARD_VD_FWD_LSB];
-  assign keep_first   = start && meta_ready;
+  assign keep_first   = start && room_reg;
   assign write_second = exit_valid && !exit_first && second_pending_reg;
   assign commit       = exit_valid && exit_last && (keep_first || active_reg);
 
@@ -83,7 +88,22 @@ module ard_verdict_log_port #(
       if (commit) begin
         wr_record_reg <= wr_record_reg + 1'b1;
       end
-      log_drop_reg <= start && !meta_ready;
+      log_drop_reg <= start && !room_reg;
+    end
+  end
+
+  // Hold a store place from acceptance until the record's last beat leaves
+  // the log stream, because a record waiting in the output queue has already
+  // left the metadata FIFO.
+  assign held_next = held_reg + {{META_AW{1'b0}}, keep_first} - {{META_AW{1'b0}}, record_out};
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      held_reg <= {(META_AW + 1) {1'b0}};
+      room_reg <= 1'b0;
+    end else begin
+      held_reg <= held_next;
+      room_reg <= held_next != HELD_FULL;
     end
   end
 
