@@ -47,6 +47,7 @@ bind ard_verdict ard_verdict_chk u_ard_verdict_chk (
     .upd_ready        ({u_cnt.upd1_ready, u_cnt.upd0_ready}),
     .cnt_forward      (u_cnt.b_low_select_reg[4:1]),
     .cnt_forward_valid(u_cnt.b_valid_reg),
+    .log_accept       ({u_log.u_port1.keep_first, u_log.u_port0.keep_first}),
     .log_port_drop    (u_log.port_drop),
     .log_drop_count   (stat_log_drop)
 );

@@ -49,6 +49,7 @@ module ard_verdict_chk (
     input logic [                1:0] upd_ready,
     input logic [                4:1] cnt_forward,
     input logic                       cnt_forward_valid,
+    input logic [                1:0] log_accept,
     input logic [                1:0] log_port_drop,
     input logic [                1:0] log_drop_count
 );
@@ -58,6 +59,8 @@ module ard_verdict_chk (
   localparam int KEEP_W = `ARD_KEEP_W;
   localparam int SEQ_W = `ARD_SEQ_W;
   localparam int META_BEAT_W = 78;
+  localparam int META_PORT = 32;
+  localparam int LOG_STORE_RECORDS = 16;
 
   typedef struct packed {
     int unsigned       cycle;
@@ -152,6 +155,27 @@ module ard_verdict_chk (
     end else if (log_valid && log_ready) begin
       log_in_record <= !log_last;
       log_beats     <= log_last ? 0 : log_beats + 1;
+    end
+  end
+
+  // Count each port's records from acceptance until their last beat is taken
+  logic       log_port;
+  logic [1:0] log_leave;
+  int         log_held  [2];
+
+  assign log_leave = {2{log_valid && log_ready && log_last}} & {log_port, !log_port};
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      log_port <= 1'b0;
+      log_held <= '{0, 0};
+    end else begin
+      if (log_valid && log_ready && !log_in_record) begin
+        log_port <= log_data[META_PORT];
+      end
+      for (int port = 0; port < 2; port++) begin
+        log_held[port] <= log_held[port] + int'(log_accept[port]) - int'(log_leave[port]);
+      end
     end
   end
 
@@ -266,6 +290,14 @@ module ard_verdict_chk (
       log_valid && log_last |-> log_beats inside {1, 2})
   else $error("ard_verdict: log record of %0d beats", log_beats + 1);
 
+  a_log_store0 :
+  assert property (@(posedge clk) disable iff (!aresetn) log_held[0] <= LOG_STORE_RECORDS)
+  else $error("ard_verdict: port 0 holds %0d log records", log_held[0]);
+
+  a_log_store1 :
+  assert property (@(posedge clk) disable iff (!aresetn) log_held[1] <= LOG_STORE_RECORDS)
+  else $error("ard_verdict: port 1 holds %0d log records", log_held[1]);
+
   // Every discarded record is counted in the next cycle, both ports together
   a_log_drop_count :
   assert property (@(posedge clk) disable iff (!aresetn) 1'b1 |=> log_drop_count == 2'($past(
@@ -303,6 +335,9 @@ module ard_verdict_chk (
 
   c_clear_all :
   cover property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack && cnt_clr_all);
+
+  c_log_store_full :
+  cover property (@(posedge clk) disable iff (!aresetn) log_held[0] == LOG_STORE_RECORDS);
 
   c_log_drop_both :
   cover property (@(posedge clk) disable iff (!aresetn) log_drop_count == 2'd2);
