@@ -97,8 +97,8 @@ static void log_drops_in_one_cycle(void)
             BURST_CYCLES);
     tb_wait_until(start + BURST_CYCLES + TB_LATENCY + SEND_LEAD);
 
-    /* With nothing read, both ports hold their first records and discard
-     * the rest, pair by pair in one cycle */
+    /* With nothing read, both ports hold their first 16 records and
+     * discard the rest, pair by pair in one cycle */
     log_drop_held = review_stat(ARD_STAT_LOG_DROP) - log_drop_before;
     tb_reg_read(ARD_REG_IRQ_STATUS, &irq_status);
     if (!(irq_status & ARD_IRQ_LOG_OVERFLOW)) {
@@ -116,11 +116,12 @@ static void log_drops_in_one_cycle(void)
         }
     }
     tb_get_totals(&totals);
-    tb_info("records held per port %u and %u of %u drops each (the "
-            "specification's store holds %u), %llu discarded",
+    tb_info("records held per port %u and %u of %u drops each, %u "
+            "expected, %llu discarded",
             held[0], held[1], pair_count + BURST_CYCLES, LOG_STORE_RECORDS,
             (unsigned long long)totals.log_missing);
-    tb_expect_u32("records held by port 1, as by port 0", held[1], held[0]);
+    tb_expect_u32("records held by port 0", held[0], LOG_STORE_RECORDS);
+    tb_expect_u32("records held by port 1", held[1], LOG_STORE_RECORDS);
     expected = 2 * (pair_count + BURST_CYCLES) - held[0] - held[1];
     tb_info("LOG_DROP with log ready low: %u, %u records discarded",
             log_drop_held, expected);
