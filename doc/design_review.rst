@@ -199,3 +199,18 @@ readings of the RTL against the interface specification.
        the byte counter, and the specification states the modulo 2^32
        rule.
      - Not run. Such a frame takes over a millisecond of port time.
+   * - RV-6
+     - ``m_axis_log_tready`` is held low from before the first drop, and
+       each port then delivers 17 records once the log is released. A
+       record left the metadata FIFO when the reader moved it to the
+       output queue, so the record waiting at the output was held beyond
+       the 16 of the store.
+     - low
+     - Each port counts a record from its acceptance at the packet's
+       first beat until its last beat is taken from the log stream, and
+       accepts a record only while it holds fewer than 16. The reader
+       and the output queue are unchanged, so records leave as fast as
+       before.
+     - ``test-review_stats`` (exactly 16 records per port with the log
+       stalled); the verdict checker asserts that no port holds more than
+       16 records, run by ``test-slotvd`` and the top-level tests

@@ -1222,8 +1222,11 @@ The other bits are zero and the metadata beat's ``tkeep`` is all ones.
 The frame length saturates at 65,535. Each port holds up to 16 records,
 and a record that finds its port's store full when the packet's first
 beat leaves is discarded whole and counted (LOG_DROP, LOG_OVERFLOW
-interrupt). Records of one port keep packet order, and records of the
-two ports interleave in any order but never inside a record.
+interrupt). A record is held from that first beat until its last beat is
+taken from ``m_axis_log``. With ``m_axis_log_tready`` low from before
+the first drop, a port therefore keeps exactly its first 16 records.
+Records of one port keep packet order, and records of the two ports
+interleave in any order but never inside a record.
 
 .. list-table::
    :header-rows: 1

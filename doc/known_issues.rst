@@ -121,11 +121,3 @@ Synthesis margins
    designers at the slow corner during development, outside any make
    target, and those figures are not claimed here. The parser's
    area-optimized build had only a few picoseconds of slack.
-
-Log store depth
-   With ``m_axis_log_tready`` held low from before the first drop,
-   ``review_stats`` sees each port deliver 17 records once the log is
-   released, where the specification says that a port holds up to 16.
-   The record waiting at the output appears to count beyond the store.
-   The test reports the count and checks LOG_DROP against the records
-   that never came, so it does not depend on the depth.
