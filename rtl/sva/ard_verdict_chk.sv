@@ -292,11 +292,11 @@ module ard_verdict_chk (
 
   a_log_store0 :
   assert property (@(posedge clk) disable iff (!aresetn) log_held[0] <= LOG_STORE_RECORDS)
-  else $error("ard_verdict: port 0 holds %0d log records", log_held[0]);
+  else $error("ard_verdict: port 0 holds %0d log records", $sampled(log_held[0]));
 
   a_log_store1 :
   assert property (@(posedge clk) disable iff (!aresetn) log_held[1] <= LOG_STORE_RECORDS)
-  else $error("ard_verdict: port 1 holds %0d log records", log_held[1]);
+  else $error("ard_verdict: port 1 holds %0d log records", $sampled(log_held[1]));
 
   // Every discarded record is counted in the next cycle, both ports together
   a_log_drop_count :
