@@ -225,7 +225,10 @@ because a host operation must sit exactly in update order and the held
 turns would then be lost under sustained reads.
 
 Log records are assembled per port as the packet leaves (16 records per
-port), and a reader alternates between the ports record by record.
+port), and a reader alternates between the ports record by record. A
+record keeps its place in the port's count until its last beat is taken
+from the output queue, because the reader frees the metadata entry as
+soon as it has queued the record's beats.
 
 Control
 -------

@@ -57,7 +57,7 @@ Tests
      - Statistics events that meet in one cycle: log records of both
        ports discarded in the same cycle while ``m_axis_log_tready`` is
        held low, pair by pair and then in every cycle of a 30-cycle burst,
-       REMOVE after one scanner step reclaims several expired entries of
+       with exactly 16 records kept by each port, REMOVE after one scanner step reclaims several expired entries of
        one bucket index, after an insert into the way of an expired entry
        and after a flush of several entries at one index, and clears of
        LOG_DROP accepted from 8 cycles before to 11 cycles after two
