@@ -105,19 +105,62 @@ module ard_ftab_fwd #(
     end
   end
 
-  // Age every way a stage ahead of its compare, now and as the operation ahead saw it. The
-  // carry in takes the one microsecond off, so no decrement sits before the subtraction.
-  reg [SLOTS*32-1:0] age_f1;
-  reg [SLOTS*32-1:0] age_ahead_f1;
-  reg [SLOTS*32-1:0] age_f2;
-  reg [SLOTS*32-1:0] age_ahead_f2;
-  reg [        31:0] seen_f1;
+  // Age a way as now + ~seen + carry, giving {age_ahead, age}. The carry in takes the one
+  // microsecond off, so no decrement sits before the subtraction. The upper half is formed
+  // for both carries and picked by the lower one, because a full 32-bit chain after the RAM
+  // row select leaves too little of the cycle.
+  function [63:0] way_ages;
+    input [31:0] now;
+    input [31:0] seen;
+    input ahead_carry;
+    reg [16:0] low;
+    reg [16:0] low_ahead;
+    reg [15:0] high;
+    reg [15:0] high_carry;
+    begin
+      low = {1'b0, now[15:0]} + {1'b0, ~seen[15:0]} + 17'd1;
+      low_ahead = {1'b0, now[15:0]} + {1'b0, ~seen[15:0]} + {16'd0, ahead_carry};
+      high = now[31:16] + ~seen[31:16];
+      high_carry = now[31:16] + ~seen[31:16] + 16'd1;
+      way_ages = {
+        low_ahead[16] ? high_carry : high, low_ahead[15:0], low[16] ? high_carry : high, low[15:0]
+      };
+    end
+  endfunction
+
+  // Age every way from the RAM and from both write-back images, then pick the source that
+  // images_f1 takes
+  reg     [SLOTS*32-1:0] age_f1;
+  reg     [SLOTS*32-1:0] age_ahead_f1;
+  reg     [SLOTS*32-1:0] age_f2;
+  reg     [SLOTS*32-1:0] age_ahead_f2;
+  reg     [        63:0] ages_ram;
+  reg     [        63:0] ages_wb;
+  reg     [        63:0] ages_wb2;
+  reg                    take_wb_f1;
+  reg                    take_wb2_f1;
+  integer                way_index;
 
   always @* begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      seen_f1 = images_f1[slot*FE_W+`ARD_FE_SEEN_LSB+:32];
-      age_f1[slot*32+:32] = ctx_f1[C_NOW+:32] - seen_f1;
-      age_ahead_f1[slot*32+:32] = ctx_f1[C_NOW+:32] + ~seen_f1 + {31'd0, !rel_f1[R_LATE1]};
+    for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
+      take_wb_f1  = wb_wen[table_index] && rel_f1[R_IDX5+table_index];
+      take_wb2_f1 = wb2_wen[table_index] && rel_f1[R_IDX6+table_index];
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+        slot = table_index * WAYS + way_index;
+        ages_ram = way_ages(ctx_f1[C_NOW+:32], ram_rd_data[slot*FE_W+`ARD_FE_SEEN_LSB+:32],
+                            !rel_f1[R_LATE1]);
+        ages_wb =
+            way_ages(ctx_f1[C_NOW+:32], wb_image[slot*FE_W+`ARD_FE_SEEN_LSB+:32], !rel_f1[R_LATE1]);
+        ages_wb2 = way_ages(ctx_f1[C_NOW+:32], wb2_image[slot*FE_W+`ARD_FE_SEEN_LSB+:32],
+                            !rel_f1[R_LATE1]);
+        if (take_wb_f1) begin
+          {age_ahead_f1[slot*32+:32], age_f1[slot*32+:32]} = ages_wb;
+        end else if (take_wb2_f1) begin
+          {age_ahead_f1[slot*32+:32], age_f1[slot*32+:32]} = ages_wb2;
+        end else begin
+          {age_ahead_f1[slot*32+:32], age_f1[slot*32+:32]} = ages_ram;
+        end
+      end
     end
   end
 
