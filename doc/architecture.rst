@@ -336,25 +336,47 @@ The whole design is synthesized at full size with the RAM macros
 (``make synth``) at the slow corner of ASAP7 against a 2,222 ps clock,
 and the flow table with its state function alone with its bucket RAMs as
 black boxes (``make syn-ftab``, 2,220 ps). Both use one set of synthesis
-options, listed under Synthesis in the Tool flow document. The
-full-size run gives 1,436,339 cells, 3,330 RAM macros and 2.51 mm2 of
-cell and macro area. Its worst setup slack is -117 ps, in the flow
-table's update loop, and the known issues list the failing paths. No
-placement or routing has been run.
+options, listed under Synthesis in the Tool flow document. No placement
+or routing has been run.
 
-The flow table with its state function is synthesized alone at the slow
-corner of ASAP7 at 2,220 ps with the bucket RAMs as black boxes
-(``make syn-ftab``), under the project's one set of synthesis options
-(medium effort, balanced goal). The worst setup slack is +22 ps, on a
-window check of the stage before the update loop. The loop's worst path,
-from the write-back registers through the update stage and back, takes
-1.85 ns and has +294 ps. No placement or routing has been run.
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Worst setup slack
+     - Total negative slack
+     - Failing endpoints
+     - Cells
+     - Area
+   * - ``make synth``
+     - +79.6 ps
+     - 0
+     - 0
+     - 1,428,382
+     - 2.52 mm2, 3,330 macros
+   * - ``make syn-ftab``
+     - -93.7 ps
+     - -6.96 ns
+     - 111
+     - 439,927
+     - 0.069 mm2
+
+In ``make synth`` the worst path is a window check of the flow table's
+stage before the update loop (``wb_created`` to ``maxend_grows_u``), and
+128 endpoints lie within 200 ps. The stage that ages every way from the
+RAM data has no endpoint among the 400 worst paths, which reach +251 ps.
+Alone, the flow table misses in its update loop (``wb_scan`` to
+``wb_entry``) and in the window sums of the candidate (``ctx_f2`` to
+``scaled_end_reg``), as the known issues list.
 
 That synthesis builds an adder as a ripple chain unless its path is
 critical, so the pipeline is arranged for it. Every stage holds at most
 one 32-bit carry chain: the ages of every way, the window sums for all
 16 scales and the timeout registers less the time are each formed a
-stage before the compares that use them. A late select picks among
+stage before the compares that use them. The age of a way is formed from the
+RAM data and from both write-back images, with the upper 16 bits
+formed for both carries, because the RAM data arrive late through the
+row select of the macro tiles. A late select picks among
 finished compares rather than among operands, and three-operand sums
 are added in carry-save form. The write-back merge reads its own copies of the
 written way and entry, because their fan-out over every way of the

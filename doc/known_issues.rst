@@ -54,19 +54,14 @@ model-placement``) and on the RTL by ``make tb-churn`` (100,000 inserts
 at 85 %). ``tb-churn`` runs outside ``make test`` because it takes about
 460,000 cycles.
 
-``make synth`` synthesizes the full-size design at the slow corner and
-misses the 2,222 ps clock by 117 ps, with a total negative slack of
-2.3 ns over 37 endpoints. 36 of them lie in the flow table's update loop
-(from ``ctx_f2`` to ``live_f3`` and ``live_ahead_f3`` in ``ard_ftab``),
-which also misses by 238 ps when the flow table is synthesized alone
-with the same options (``make syn-ftab``). The other is in the IPv6
-extension-header walk of the port 0 parser (from ``p3_onehot_reg`` to
-``l4_index_out`` in ``ard_parse_ext``) at -16 ps, where two header steps
-and the index offset share one cycle. Synthesis relaxes the whole clock
-once one path is out of reach, as its log says, and the margins of the
-other paths then move by some 70 ps with unrelated changes of the RTL.
-Every path outside the flow table must therefore be timed again after
-the flow-table loop is fixed.
+``make synth`` meets the 2,222 ps clock at the slow corner with +79.6 ps,
+but ``make syn-ftab``, which synthesizes the flow table alone with the
+same options at 2,220 ps, misses by 93.7 ps over 111 endpoints. They lie
+in the update loop (from ``wb_scan`` to ``wb_entry`` in ``ard_ftab``)
+and in the candidate's window sums (from ``ctx_f2`` to
+``scaled_end_reg`` in ``ard_ftab_cand``). Synthesis trades every spare
+picosecond for area, so margins of a few tens of picoseconds move
+between runs with unrelated changes of the RTL.
 
 Weaknesses
 ----------

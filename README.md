@@ -72,8 +72,7 @@ what is missing or known to fail.
 ## Measured results
 
 The figures below are from the make targets named in the first column,
-run at seed 1. Nothing has been placed or routed, and the whole design
-has not been synthesized; see the known issues.
+run at seed 1. Nothing has been placed or routed; see the known issues.
 
 | Target (make) | Requirement | Result |
 |---|---|---|
@@ -83,7 +82,8 @@ has not been synthesized; see the known issues.
 | `test-tb_ageing` | same, packet and host entries | met: removed 995 to 1,605 cycles (2.2 to 3.6 us) after expiry |
 | `model-placement` | fewer than 1 in 1,000 inserts fall back at 85 % occupancy, random keys | met in the model at full scale: 1.76 in 10,000 over 1,000,000 churn inserts |
 | `test-review_placement` | same, on the RTL | 27,852 packet inserts to 85.0 % with no collision, then 800 host inserts at 85 % with no TABLE_FULL; too few inserts to test the target itself |
-| `syn-ftab` | flow-table update loop closes at 450 MHz (ASAP7 slow corner) | met with the project's synthesis options (medium effort, balanced goal): worst setup slack +22 ps, update loop path 1.85 ns (+294 ps) |
+| `synth` | whole design at 450 MHz (ASAP7 slow corner, full size, RAM macros) | met with the project's synthesis options: worst setup slack +79.6 ps, no failing endpoint, 1,428,382 cells and 3,330 macros |
+| `syn-ftab` | flow-table update loop closes at 450 MHz (ASAP7 slow corner) | missed alone: worst setup slack -93.7 ps over 111 endpoints, in the update loop and the candidate's window sums |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit and on `ard_top` |
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
 | `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
