@@ -287,6 +287,7 @@ module ard_ftab_fwd #(
   reg     [34*NT-1:0] timeout_margin_f4;
   reg     [34*NT-1:0] timeout_margin_next_f4;
   reg     [     31:0] timeout;
+  reg                 now_last_f3;
   reg     [     17:0] low_margin;
   reg     [     17:0] low_margin_next;
   reg     [     16:0] high_margin;
@@ -306,7 +307,17 @@ module ard_ftab_fwd #(
       timeout_margin_next_f3[34*state_index+:34] = {
         low_margin_next[17] ? high_margin : high_margin_borrow, low_margin_next[16:0]
       };
+
+      // Take the next microsecond as zero when the time wraps, as its compare does, or a
+      // stamp of the last microsecond would read as expired one microsecond later
+      if (now_last_f3) begin
+        timeout_margin_next_f3[34*state_index+:34] = {2'b00, timeout};
+      end
     end
+  end
+
+  always @(posedge aclk) begin
+    now_last_f3 <= &ctx_f2[C_NOW+:32];
   end
 
   reg [IMG_W-1:0] images_f4;
