@@ -26,10 +26,16 @@ module ard_ftab_chk #(
     input logic                  vd_valid,
     input logic                  hres_valid,
 
+    // Policy state of both epochs
+    input logic [             1:0] policy_valid,
+    input logic [2*`ARD_GEN_W-1:0] policy_gen,
+
     // Update stage
     input logic                        u_valid,
     input logic                        u_access,
     input logic                        u_key_op,
+    input logic                        u_policy_ok,
+    input logic [      `ARD_GEN_W-1:0] u_gen,
     input logic [                31:0] u_now,
     input logic [     `ARD_RULE_W-1:0] u_frule,
     input logic                        u_fmark,
@@ -70,6 +76,7 @@ module ard_ftab_chk #(
   localparam int SLOTS = 4 * WAYS;
   localparam int BKT_W = `ARD_FT_BKT_W;
   localparam int LAT = `ARD_FLOW_LAT;
+  localparam int UPD_STAGE = 5;
 
   function automatic bit entry_live(input logic [FE_W-1:0] entry, input logic [31:0] now,
                                     input logic [`ARD_RULE_W-1:0] frule, input logic fmark);
@@ -135,6 +142,42 @@ module ard_ftab_chk #(
   a_flags_current :
   assert property (@(posedge aclk) !aresetn || !(u_valid && u_access) || flags_ok)
   else $error("ard_ftab: update stage way flags differ from the buckets it sees");
+
+  // Policy state of each operation's own epoch, taken as it enters
+  logic [           UPD_STAGE-1:0] policy_pipe_valid;
+  logic [           UPD_STAGE-1:0] policy_pipe_ok;
+  logic [UPD_STAGE*`ARD_GEN_W-1:0] policy_pipe_gen;
+  logic                            entry_epoch;
+  logic                            epoch_ok;
+
+  assign entry_epoch = `ARD_OPB_EPOCH(hop_data);
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      policy_pipe_valid <= '0;
+    end else begin
+      policy_pipe_valid <= {policy_pipe_valid[UPD_STAGE-2:0], hop_valid};
+    end
+    policy_pipe_ok <= {policy_pipe_ok[UPD_STAGE-2:0], policy_valid[entry_epoch]};
+    policy_pipe_gen <= {
+      policy_pipe_gen[0+:(UPD_STAGE-1)*`ARD_GEN_W],
+      policy_gen[entry_epoch*`ARD_GEN_W+:`ARD_GEN_W]
+    };
+  end
+
+  assign epoch_ok = u_policy_ok == policy_pipe_ok[UPD_STAGE-1] &&
+      u_gen == policy_pipe_gen[(UPD_STAGE-1)*`ARD_GEN_W+:`ARD_GEN_W];
+
+  // Every operation decides under the policy of its own stamped epoch
+  a_own_epoch :
+  assert property (@(posedge aclk) !aresetn || !(u_valid && policy_pipe_valid[UPD_STAGE-1]) ||
+                   epoch_ok)
+  else
+    $error(
+        "ard_ftab: update stage policy valid %b generation %0d, not those of its epoch",
+        u_policy_ok,
+        u_gen
+    );
 
   // Window checks from the entry as it really is, where the state machine uses them
   logic [FE_W-1:0] true_entry;
