@@ -1,25 +1,36 @@
 [tasks]
 forward
 keep
+epoch
 
 [options]
 forward:
 mode bmc
-depth 14
+depth 15
 --
 keep:
 mode bmc
 depth 18
 --
+epoch:
+mode prove
+depth 7
+--
 timeout 600
 
 [engines]
-smtbmc bitwuzla
+forward: smtbmc bitwuzla
+keep: smtbmc bitwuzla
+epoch: smtbmc bitwuzla
 
 [script]
 # Read as one unit, since the unit checker's binding uses the shared macros
 # without including their file.
-read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal
+# Build the forwarding and keeping proofs with one table, and the epoch proof
+# at the full four
+forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal
 # Keep the unit checker's forwarding, window and write-port properties, whose
 # table shadow is costly, for the shorter run, and its uniqueness property
 # with the entry keeping check for the longer one. Its latency and time-step
@@ -29,8 +40,13 @@ forward: select -assert-count 5 @kept
 forward: chformal -remove t:$check n:*u_keep_chk.* %i
 keep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
 keep: select -assert-count 1 @kept
+# Prove the epoch property alone, flattened so that only its cone is left
+epoch: select -set kept t:$check n:*u_ard_ftab_chk.a_own_epoch %i
+epoch: select -assert-count 1 @kept
+epoch: chformal -remove t:$check n:*u_keep_chk.* %i
 chformal -remove t:$check n:*u_ard_ftab_chk.* %i @kept %d
 prep -top ftab_formal
+epoch: flatten
 memory_map
 opt -fast
 setundef -undriven -anyseq

@@ -5,6 +5,7 @@
 module ftab_formal #(
     parameter int BUCKETS = 2,
     parameter int WAYS = 2,
+    parameter int TABLES = 4,
     parameter int KEYS = 3,
     parameter int TICK_GAP = 8,
     parameter int IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1
@@ -229,7 +230,8 @@ module ftab_formal #(
 
   ard_ftab #(
       .BUCKETS(BUCKETS),
-      .WAYS   (WAYS)
+      .WAYS   (WAYS),
+      .TABLES (TABLES)
   ) u_ftab (
       .aclk         (clk),
       .aresetn      (aresetn),
