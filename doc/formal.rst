@@ -39,13 +39,16 @@ failures. Run one proof with ``make formal-NAME``.
      - Kind
      - Engine
    * - ``ftab_forward``
-     - ``ard_ftab`` with ``ard_state``, 2 buckets by 2 ways in each of its
-       4 tables
-     - bounded, depth 14
+     - ``ard_ftab`` with ``ard_state``, 1 table of 2 buckets by 2 ways
+     - bounded, depth 15
      - smtbmc with Bitwuzla
    * - ``ftab_keep``
      - the same
      - bounded, depth 18
+     - smtbmc with Bitwuzla
+   * - ``ftab_epoch``
+     - the same, 4 tables of 2 buckets by 2 ways
+     - unbounded, k-induction with k = 7
      - smtbmc with Bitwuzla
    * - ``epoch``
      - ``ard_label`` and ``ard_rfc`` joined as in the top level
@@ -72,10 +75,11 @@ Results
 -------
 
 The table gives one run of ``make formal JOBS=3``. Every proof passed. The
-run took 9.5 minutes on a build machine shared with other jobs (a load of
-about 30 on 8 cores), and 7.8 minutes of processor time in all. The two
-flow-table proofs take most of it and run side by side, so on three free
-cores the run takes about 4 minutes.
+run took 9 minutes on a build machine shared with other jobs (a load of
+about 20 on 8 cores), and 11.1 minutes of processor time in all. The two
+bounded flow-table proofs take most of it and run side by side, and the
+longer of them needs 5.6 minutes of processor time, so on three free cores
+the run takes about 6 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -86,32 +90,36 @@ cores the run takes about 4 minutes.
      - Processor time (s)
    * - ``ftab_forward``
      - pass
-     - 569
-     - 220
+     - 524
+     - 336
    * - ``ftab_keep``
      - pass
-     - 536
-     - 181
+     - 446
+     - 257
+   * - ``ftab_epoch``
+     - pass
+     - 11
+     - 4
    * - ``epoch``
      - pass
-     - 6
+     - 3
      - 1
    * - ``vline``
      - pass
-     - 37
-     - 10
+     - 22
+     - 9
    * - ``vring``
      - pass
-     - 113
-     - 33
+     - 71
+     - 34
    * - ``fifo_flops``
      - pass
-     - 37
-     - 10
+     - 29
+     - 12
    * - ``fifo_ram``
      - pass
-     - 64
-     - 15
+     - 34
+     - 16
 
 The flow-table proofs stop at 10 minutes and every other proof at 4 or 5
 minutes, and a proof stopped that way fails.
@@ -120,9 +128,9 @@ Flow table
 ----------
 
 The harness ``formal/ftab_formal.sv`` uses only the ports and parameters
-of ``ard_ftab``, which it sets to ``BUCKETS = 2`` and ``WAYS = 2``. The
-number of tables is fixed at 4 by the design, so that is the smallest
-table the proof can take. Three keys, which differ in their low port, each
+of ``ard_ftab``, which it sets to ``BUCKETS = 2`` and ``WAYS = 2``, the
+smallest table the design allows. Each proof sets ``TABLES`` on its own, as
+the table above gives. Three keys, which differ in their low port, each
 get a free bucket in every table, held from reset, so keys collide in one
 bucket and compete for its ways. Each key's family and protocol (TCP, UDP
 or an ICMP echo) are free as well. The table compares keys only for
@@ -138,24 +146,37 @@ the harness does not fix are free in every cycle. Time starts at a free
 value and steps by one microsecond at most once in 8 cycles.
 
 The update stage computes every result (hit or miss, state, verdict and
-host status) and the entry it writes from its view of the four buckets and
-the operation, using the flags and window checks that earlier stages
-prepared. The first three properties below therefore give every operation
+host status) and the entry it writes from its view of the candidate
+buckets and the operation, using the flags and window checks that earlier
+stages prepared. The first three properties below therefore give every operation
 the results of a table that applies the operations one at a time. The
 properties of ``ard_ftab_chk`` are read through the unit's own binding,
 which follows the unit's RTL, so the harness itself needs no internal name.
 
-Both flow-table proofs use this harness. ``ftab_forward`` proves the
-first three rows below and ``a_one_writer``, and ``ftab_keep`` proves the
-uniqueness and keeping properties. They are split because the table
-shadow that the forwarding check keeps costs most of the run time.
+All three flow-table proofs use this harness. ``ftab_forward`` proves the
+first three rows below and ``a_one_writer``, ``ftab_keep`` proves the
+uniqueness and keeping properties, and ``ftab_epoch`` proves the policy
+row. They are split because the table shadow that the forwarding check
+keeps costs most of the run time.
+
+The two bounded proofs use one table instead of the 4 of the real unit,
+so that they reach deeper in less time. Every table has its own copy of
+the same read, forwarding and write-back logic, and an absent table reads
+as empty and counts as full, so one table shows every forwarding path. With one table a key that
+is held twice sits in the two ways of its one bucket, where
+``a_key_unique`` sees it as it would across tables. The choice of the
+emptiest candidate among tables is left to the unit testbench. The small
+configurations do not pass the directed smoke test, because some of its
+cases expect room in a table that is absent. The proofs do not depend on
+that, because they compare the table with its own contents and never with
+an expected placement.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Assertion
-   * - The update stage sees the youngest older write to each of its four
+   * - The update stage sees the youngest older write to each of its
        buckets, or the RAM where none is in flight, so back-to-back and
        closely spaced operations on one bucket act as if applied one at a
        time
@@ -166,11 +187,14 @@ shadow that the forwarding check keeps costs most of the run time.
        match those of the entry the update stage really hits
      - ``a_checks_current``, ``a_own_values`` in ``ard_ftab_chk``
    * - After every write the key of the operation is live at most once
-       among its four candidate buckets, which are the only places it can be
+       among its candidate buckets, which are the only places it can be
        held
      - ``a_key_unique`` in ``ard_ftab_chk``
    * - No operation writes during the sweep after reset
      - ``a_one_writer`` in ``ard_ftab_chk``
+   * - Every operation decides with the policy-valid bit and generation of
+       the epoch stamped on it, as they were when it entered
+     - ``a_own_epoch`` in ``ard_ftab_chk``
    * - A query of a key that a host insert placed returns it with the
        inserted state, rule and timeout, unless a delete, an insert or a
        packet of the key or a flush came in between
@@ -184,9 +208,11 @@ checker drops a query that comes after the entry's timeout, and every
 other operation, including inserts, packets and scans of colliding keys,
 must leave the entry in place.
 
-Both proofs are bounded. The test plan gives their depths and the
-operations and forwarding distances that those depths reach, in its
-section on formal proofs.
+``ftab_forward`` and ``ftab_keep`` are bounded. The test plan gives their
+depths and the operations and forwarding distances that those depths
+reach, in its section on formal proofs. ``ftab_epoch`` is unbounded,
+because its property depends only on the 5 stages between the entry and
+the update stage, so an induction of 7 steps closes it.
 
 To keep the runs short the harness narrows some wide numbers. The timeout
 registers keep their low 4 bits, because time moves by at most two
@@ -194,9 +220,9 @@ microseconds within the depth, so larger timeouts behave alike. Host
 timeouts lie between 992 and 1,007, around the lowest valid value of
 1,000. The TCP sequence, acknowledgment, window and length fields keep 4
 bits, so sequence wrap is not covered. The proofs leave out reset after
-the first cycle, the collision action (with three keys the candidate
-buckets of a key are never all full), and the verdict and host result
-values beyond those named above. The unit testbench checks these against
+the first cycle and the verdict and host result values beyond those named
+above. The collision action is covered, because the two other keys can
+fill the one bucket of a key. The unit testbench checks these against
 the reference model.
 
 Epoch
@@ -226,7 +252,7 @@ Together these show that every table a packet reads in classification
 belongs to the epoch stamped in its slot, across a commit at any cycle. The
 overlay holds no banked state. The flow table reads the policy state of a
 packet (``policy_valid`` and ``policy_gen``) by the epoch field of its own
-operation, in one stage, so it needs no proof of its own.
+operation, which ``ftab_epoch`` proves.
 
 Delay line and verdict ring
 ---------------------------

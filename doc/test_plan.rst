@@ -506,14 +506,19 @@ four-state test named in the last column.
      - Four-state test
    * - ``ftab_forward``
      - The flow table's update stage sees every older write, with the
-       window checks prepared from it (forwarding)
-     - bounded, depth 14
+       window checks prepared from it (forwarding), at 1 table
+     - bounded, depth 15
      - ``formal_ftab_4state`` with the unit checker
    * - ``ftab_keep``
      - No key is held twice, and a host entry stays until a removing
-       operation
+       operation, at 1 table
      - bounded, depth 18
      - ``formal_ftab_4state``
+   * - ``ftab_epoch``
+     - The flow table decides with the policy state of each operation's own
+       epoch, at 4 tables
+     - unbounded (k-induction, k = 7)
+     - ``formal_ftab_4state`` with the unit checker
    * - ``epoch``
      - Every label and RFC read of a packet is of the bank of its epoch
      - unbounded (PDR)
@@ -532,27 +537,30 @@ four-state test named in the last column.
      - unbounded (PDR)
      - ``formal_fifo_4state``
 
-The flow-table proofs are bounded, because an induction would need an
-invariant for every register of the pipeline and for the 16 wide entries of
-the table. Their depths count cycles from reset. The reset and the sweep of
-the 2 buckets take cycles 0 to 2, so the first
-operation enters in cycle 3. An operation that enters in cycle c reads the
-RAM in cycle c, is in the update stage in cycle c + 5, writes back in cycle
-c + 6 and gives its result in cycle c + 8. Forwarding covers the 6 older
-operations in the four stages after the read, the update stage and the
-write-back stage. An operation 7 or more cycles younger reads the written
+The flow-table proofs ``ftab_forward`` and ``ftab_keep`` are bounded,
+because an induction would need an invariant for every register of the
+pipeline and for the wide entries of the table. Their depths count cycles
+from reset. The reset and the sweep of the 2 buckets take cycles 0 to 2, so
+the first operation enters in cycle 3. An operation that enters in cycle c
+reads the RAM in cycle c, is in the update stage in cycle c + 5, writes back
+in cycle c + 6 and gives its result in cycle c + 8. Forwarding covers the 6
+older operations in the four stages after the read, the update stage, the
+write-back stage and the stage after it, whose write reaches the RAM in the
+cycle of the read. An operation 7 or more cycles younger reads the written
 RAM.
 
-``ftab_forward`` (depth 14, cycles 0 to 13) checks the view of every
-operation that enters in cycles 3 to 8 at its update stage. These six
-operations, one in every slot of two rotations, meet every forwarding
-distance from 1 to 5 cycles, which includes back-to-back packets of one
-flow from the two ports and every spacing of one to four cycles on one
-bucket. The write-back forwarding (distance 6) and the read of a bucket
-written back to the RAM first reach an update stage in cycles 14 and 15,
-which this proof does not reach. ``ftab_keep`` covers those paths in part,
-because a write there from a stale view that placed a key a second time
-fails its uniqueness check, which follows every write up to cycle 17.
+``ftab_forward`` (depth 15, cycles 0 to 14) checks the view of every
+operation that enters in cycles 3 to 9 at its update stage. These seven
+operations meet every forwarding distance from 1 to 6 cycles, which
+includes back-to-back packets of one flow from the two ports, every spacing
+of one to four cycles on one bucket and the write-back forwarding. The
+harness steps the time first for an operation that enters in cycle 10, so
+all seven share one microsecond, and ``ftab_keep`` covers the operations
+that meet across a time step. The first read of a bucket written back to
+the RAM (distance 7) reaches an update stage in cycle 15, which this proof
+does not reach. ``ftab_keep`` covers that path, because a write there from
+a stale view that placed a key a second time fails its uniqueness check,
+which follows every write up to cycle 17.
 
 ``ftab_keep`` (depth 18, cycles 0 to 17) checks the write of every
 operation that enters in cycles 3 to 11, nine operations that meet every
