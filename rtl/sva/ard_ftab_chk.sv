@@ -160,8 +160,7 @@ module ard_ftab_chk #(
     end
     policy_pipe_ok <= {policy_pipe_ok[UPD_STAGE-2:0], policy_valid[entry_epoch]};
     policy_pipe_gen <= {
-      policy_pipe_gen[0+:(UPD_STAGE-1)*`ARD_GEN_W],
-      policy_gen[entry_epoch*`ARD_GEN_W+:`ARD_GEN_W]
+      policy_pipe_gen[0+:(UPD_STAGE-1)*`ARD_GEN_W], policy_gen[entry_epoch*`ARD_GEN_W+:`ARD_GEN_W]
     };
   end
 
