@@ -214,3 +214,14 @@ readings of the RTL against the interface specification.
      - ``test-review_stats`` (exactly 16 records per port with the log
        stalled); the verdict checker asserts that no port holds more than
        16 records, run by ``test-slotvd`` and the top-level tests
+   * - RV-7
+     - A SYN+ACK updates an entry at time 0xFFFFFFFF us, and the
+       originator's next packet arrives one microsecond later, at time 0.
+       The precomputed margin of the timeout for the next microsecond took
+       that time as 2^32, so the entry read as expired, the packet missed
+       and its key was placed a second time.
+     - high
+     - The next-microsecond margin is taken from a time of zero when the
+       time is at its last value, as the compare after it does.
+     - ``make formal-ftab_keep`` (key uniqueness, which found the case).
+       No simulation test runs the time across its wrap yet
