@@ -124,8 +124,10 @@ TB_TEST(overrun)
         tb_expect_u32("STAT OVERRUN", stat, want);
     }
 
-    /* Overrun interrupt */
-    tb_check_reg("IRQ_STATUS", ARD_REG_IRQ_STATUS, ~0u);
+    /* Check the interrupts but LOG_OVERFLOW. The model cannot know which
+     * log records the burst discards, and the statistics check compares
+     * LOG_DROP with the records that never came. */
+    tb_check_reg("IRQ_STATUS", ARD_REG_IRQ_STATUS, ~ARD_IRQ_LOG_OVERFLOW);
     if (!tb_irq()) {
         tb_fail("irq low after overruns with KEY_OVERRUN enabled");
     }
@@ -149,7 +151,7 @@ TB_TEST(overrun)
             }
         }
     }
-    tb_check_reg("IRQ_STATUS", ARD_REG_IRQ_STATUS, ~0u);
+    tb_check_reg("IRQ_STATUS", ARD_REG_IRQ_STATUS, ~ARD_IRQ_LOG_OVERFLOW);
 
     tb_check_stats();
     tb_frames_free(frames, count);
