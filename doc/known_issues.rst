@@ -39,6 +39,16 @@ function take about five minutes each and run only by hand
 (``make mutants MUTANT_UNITS="ftab state"``). Their results are in the
 mutation document.
 
+The equivalence proof of mutant row m17 (``make mutants-prove``) fails
+since the label boundaries are compared in chunks as the node leaves its
+RAM. The fault itself is unchanged (the reset value of a level's bank
+bit, which is read only with its valid bit), but eqy no longer proves
+the new partitions of the RAM word (``node_next`` of levels 2 to 4) and
+reports 3 of 128 partitions unproved after about 5 minutes. With those
+nets grouped with the valid pipeline, or left unmatched, the proof did
+not finish within 11 minutes. The row is therefore an unproved survivor
+until its proof configuration is reworked.
+
 Missed or unmeasured targets
 ----------------------------
 
