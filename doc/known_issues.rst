@@ -45,9 +45,10 @@ RAM. The fault itself is unchanged (the reset value of a level's bank
 bit, which is read only with its valid bit), but eqy no longer proves
 the new partitions of the RAM word (``node_next`` of levels 2 to 4) and
 reports 3 of 128 partitions unproved after about 5 minutes. With those
-nets grouped with the valid pipeline, or left unmatched, the proof did
-not finish within 11 minutes. The row is therefore an unproved survivor
-until its proof configuration is reworked.
+nets grouped with the valid pipeline, the proof did not finish within
+11 minutes, and with them left unmatched not within 21 minutes (the
+proof before the change took about 14). The row is therefore an
+unproved survivor until its proof configuration is reworked.
 
 Missed or unmeasured targets
 ----------------------------
