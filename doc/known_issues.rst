@@ -36,6 +36,17 @@ state rows included. The equivalence proof of m17 takes about 14
 minutes, so it runs only in ``make mutants-prove``, outside CI, and
 ``make mutants`` accepts the row on its recorded status.
 
+The equivalence proof of mutant row m17 (``make mutants-prove``) fails
+since the label boundaries are compared in chunks as the node leaves its
+RAM. The fault itself is unchanged (the reset value of a level's bank
+bit, which is read only with its valid bit), but eqy no longer proves
+the new partitions of the RAM word (``node_next`` of levels 2 to 4) and
+reports 3 of 128 partitions unproved after about 5 minutes. With those
+nets grouped with the valid pipeline, the proof did not finish within
+11 minutes, and with them left unmatched not within 21 minutes (the
+proof before the change took about 14). The row is therefore an
+unproved survivor until its proof configuration is reworked.
+
 Missed or unmeasured targets
 ----------------------------
 
