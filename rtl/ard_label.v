@@ -155,15 +155,21 @@ module ard_label #(
   assign host_lane  = tbl_id >= `ARD_T_LBL_DST1;
   assign host_level = tbl_id[LEVEL_W-1:0];
 
+  // Node counts at the width of the table port
+  localparam [`ARD_TBL_ADDR_W-1:0] L1_LIMIT = L1_DEPTH[`ARD_TBL_ADDR_W-1:0];
+  localparam [`ARD_TBL_ADDR_W-1:0] L2_LIMIT = L2_DEPTH[`ARD_TBL_ADDR_W-1:0];
+  localparam [`ARD_TBL_ADDR_W-1:0] L3_LIMIT = L3_DEPTH[`ARD_TBL_ADDR_W-1:0];
+  localparam [`ARD_TBL_ADDR_W-1:0] L4_LIMIT = L4_DEPTH[`ARD_TBL_ADDR_W-1:0];
+
   function in_range;
     input [LEVEL_W-1:0] level;
     input [`ARD_TBL_ADDR_W-1:0] addr;
     begin
       case (level)
-        2'd0: in_range = addr < L1_DEPTH;
-        2'd1: in_range = addr < L2_DEPTH;
-        2'd2: in_range = addr < L3_DEPTH;
-        default: in_range = addr < L4_DEPTH;
+        2'd0: in_range = addr < L1_LIMIT;
+        2'd1: in_range = addr < L2_LIMIT;
+        2'd2: in_range = addr < L3_LIMIT;
+        default: in_range = addr < L4_LIMIT;
       endcase
     end
   endfunction

@@ -2,7 +2,9 @@
 
 `include "ard_defs.vh"
 
-module ard_ovl (
+module ard_ovl #(
+    parameter RULES = `ARD_OVL_RULES
+) (
     input wire aclk,
     input wire aresetn,
 
@@ -27,7 +29,7 @@ module ard_ovl (
     output wire [`ARD_CLS_W-1:0] cls_data
 );
 
-  localparam RULES = `ARD_OVL_RULES;
+  localparam SLOTS = `ARD_OVL_RULES;
   localparam IDX_W = `ARD_OVL_IDX_W;
   localparam PRIO_W = 12;
 
@@ -51,7 +53,7 @@ module ard_ovl (
     begin
       tree_offset = 0;
       for (index = 0; index < tree_stage; index = index + 1) begin
-        tree_offset = tree_offset + (RULES >> (TREE_LEVELS_PER_STAGE * index));
+        tree_offset = tree_offset + (SLOTS >> (TREE_LEVELS_PER_STAGE * index));
       end
     end
   endfunction
@@ -91,7 +93,7 @@ module ard_ovl (
 
   // Read back
   reg  [                IDX_W-1:0] rd_index_reg;
-  wire [      `ARD_OVL_RULE_W-1:0] rule_store                                  [       0:RULES-1];
+  wire [      `ARD_OVL_RULE_W-1:0] rule_store                                  [       0:SLOTS-1];
 
   // Winner delay and merge
   reg  [         WINNER_DELAY-1:0] winner_valid_reg;
@@ -152,7 +154,9 @@ module ard_ovl (
     order_act_reg   <= field_rule_reg[`ARD_OVR_ACT_LSB+:`ARD_ACT_W];
   end
 
-  // Rule slots
+  // Rule slots. A build with fewer RULES keeps the full minimum tree and
+  // feeds it invalid candidates from the missing slots, so the pipeline depth
+  // stays the same.
   genvar slot;
   generate
     for (slot = 0; slot < RULES; slot = slot + 1) begin : g_slot
@@ -191,6 +195,11 @@ module ard_ovl (
       assign tree_bus[slot*CAND_W+:CAND_W] = {rule_hit[slot], prio, act, SLOT_INDEX};
       assign rule_store[slot] = rule;
     end
+
+    for (slot = RULES; slot < SLOTS; slot = slot + 1) begin : g_absent
+      assign tree_bus[slot*CAND_W+:CAND_W] = {CAND_W{1'b0}};
+      assign rule_store[slot] = {`ARD_OVL_RULE_W{1'b0}};
+    end
   endgenerate
 
   // Find the smallest (priority, slot), two tree levels a stage
@@ -199,7 +208,7 @@ module ard_ovl (
   genvar stage;
   generate
     for (stage = 0; stage < TREE_STAGES; stage = stage + 1) begin : g_tree
-      localparam IN_COUNT = RULES >> (TREE_LEVELS_PER_STAGE * stage);
+      localparam IN_COUNT = SLOTS >> (TREE_LEVELS_PER_STAGE * stage);
       localparam OUT_COUNT = IN_COUNT >> TREE_LEVELS_PER_STAGE;
       localparam IN_LSB = CAND_W * tree_offset(stage);
       localparam OUT_LSB = CAND_W * tree_offset(stage + 1);

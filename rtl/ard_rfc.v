@@ -77,11 +77,11 @@ module ard_rfc #(
   localparam [`ARD_TBL_W-1:0] FIRST_ID = `ARD_T_PH0_SPORT;
 
   // Address limits at the width of the table port
-  localparam [`ARD_TBL_ADDR_W:0] PORT_LIMIT = PORT_DEPTH;
-  localparam [`ARD_TBL_ADDR_W:0] PROTO_LIMIT = PROTO_DEPTH;
-  localparam [`ARD_TBL_ADDR_W:0] T1_LIMIT = T1_DEPTH;
-  localparam [`ARD_TBL_ADDR_W:0] T2_LIMIT = T2_DEPTH;
-  localparam [`ARD_TBL_ADDR_W:0] T3_LIMIT = T3_DEPTH;
+  localparam [`ARD_TBL_ADDR_W:0] PORT_LIMIT = PORT_DEPTH[`ARD_TBL_ADDR_W:0];
+  localparam [`ARD_TBL_ADDR_W:0] PROTO_LIMIT = PROTO_DEPTH[`ARD_TBL_ADDR_W:0];
+  localparam [`ARD_TBL_ADDR_W:0] T1_LIMIT = T1_DEPTH[`ARD_TBL_ADDR_W:0];
+  localparam [`ARD_TBL_ADDR_W:0] T2_LIMIT = T2_DEPTH[`ARD_TBL_ADDR_W:0];
+  localparam [`ARD_TBL_ADDR_W:0] T3_LIMIT = T3_DEPTH[`ARD_TBL_ADDR_W:0];
 
   // Per-bank count registers
   localparam COUNTS = 4;
@@ -132,6 +132,17 @@ module ard_rfc #(
   reg [EQID_W-1:0] cnt_t2_reg;
   reg [EQID_W-1:0] t3_product_reg;
   reg [EQID_W-1:0] t3_index_reg;
+
+  // Index bits above the depth of a reduced table are not read
+  wire unused_index_bits = &{
+    1'b0,
+    sport_index_reg,
+    dport_index_reg,
+    proto_index_reg,
+    t1_index_reg,
+    t2_index_reg,
+    t3_index_reg
+  };
 
   // Host-side views span every table select, the count registers included
   wire [EQID_W-1:0] table_packet_data[0:TABLES-1];

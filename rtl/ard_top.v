@@ -2,7 +2,22 @@
 
 `include "ard_defs.vh"
 
-module ard_top (
+module ard_top #(
+    // Table sizes, full by default. The layout flow builds smaller ones.
+    parameter FT_BUCKETS      = `ARD_FT_BUCKETS,
+    parameter FT_WAYS         = `ARD_FT_WAYS,
+    parameter LBL_L1_DEPTH    = `ARD_LBL_L1_NODES,
+    parameter LBL_L2_DEPTH    = `ARD_LBL_L2_NODES,
+    parameter LBL_L3_DEPTH    = `ARD_LBL_L3_NODES,
+    parameter LBL_L4_DEPTH    = `ARD_LBL_L4_NODES,
+    parameter RFC_PORT_DEPTH  = `ARD_PH0_PORT_DEPTH,
+    parameter RFC_PROTO_DEPTH = `ARD_PH0_PROTO_DEPTH,
+    parameter RFC_T1_DEPTH    = `ARD_T1_DEPTH,
+    parameter RFC_T2_DEPTH    = `ARD_T2_DEPTH,
+    parameter RFC_T3_DEPTH    = `ARD_T3_DEPTH,
+    parameter OVL_RULES       = `ARD_OVL_RULES,
+    parameter CNT_RULES       = `ARD_NUM_RULES
+) (
     input  wire                         aclk,
     input  wire                         aresetn,
 
@@ -246,7 +261,12 @@ module ard_top (
   );
 
   // Address labels
-  ard_label u_label (
+  ard_label #(
+      .L1_DEPTH(LBL_L1_DEPTH),
+      .L2_DEPTH(LBL_L2_DEPTH),
+      .L3_DEPTH(LBL_L3_DEPTH),
+      .L4_DEPTH(LBL_L4_DEPTH)
+  ) u_label (
       .aclk         (aclk),
       .aresetn      (aresetn),
       .op_valid     (op_valid),
@@ -267,7 +287,13 @@ module ard_top (
   );
 
   // Recursive flow classification
-  ard_rfc u_rfc (
+  ard_rfc #(
+      .PORT_DEPTH (RFC_PORT_DEPTH),
+      .PROTO_DEPTH(RFC_PROTO_DEPTH),
+      .T1_DEPTH   (RFC_T1_DEPTH),
+      .T2_DEPTH   (RFC_T2_DEPTH),
+      .T3_DEPTH   (RFC_T3_DEPTH)
+  ) u_rfc (
       .aclk         (aclk),
       .aresetn      (aresetn),
       .op_valid     (op_valid),
@@ -292,7 +318,9 @@ module ard_top (
   );
 
   // Overlay rules and merge
-  ard_ovl u_ovl (
+  ard_ovl #(
+      .RULES(OVL_RULES)
+  ) u_ovl (
       .aclk          (aclk),
       .aresetn       (aresetn),
       .op_valid      (op_valid),
@@ -327,7 +355,10 @@ module ard_top (
   );
 
   // Flow table and state machine
-  ard_ftab u_ftab (
+  ard_ftab #(
+      .BUCKETS(FT_BUCKETS),
+      .WAYS   (FT_WAYS)
+  ) u_ftab (
       .aclk          (aclk),
       .aresetn       (aresetn),
       .hop_valid     (hop_valid),
@@ -358,7 +389,9 @@ module ard_top (
   );
 
   // Time, scanner, flush and revalidation bookkeeping
-  ard_age u_age (
+  ard_age #(
+      .BUCKETS(FT_BUCKETS)
+  ) u_age (
       .aclk       (aclk),
       .aresetn    (aresetn),
       .op_valid   (op_valid),
@@ -374,7 +407,9 @@ module ard_top (
   );
 
   // Delay lines, verdict rings, counters and log
-  ard_verdict u_verdict (
+  ard_verdict #(
+      .CNT_RULES(CNT_RULES)
+  ) u_verdict (
       .aclk             (aclk),
       .aresetn          (aresetn),
       .s_axis0_tdata    (s_axis0_tdata),

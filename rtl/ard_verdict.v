@@ -2,7 +2,9 @@
 
 `include "ard_defs.vh"
 
-module ard_verdict (
+module ard_verdict #(
+    parameter CNT_RULES = `ARD_NUM_RULES
+) (
     input  wire                    aclk,
     input  wire                    aresetn,
     input  wire [ `ARD_DATA_W-1:0] s_axis0_tdata,
@@ -144,7 +146,8 @@ module ard_verdict (
 
   // Rule counters
   ard_verdict_cnt #(
-      .LEN_W(LEN_W)
+      .LEN_W    (LEN_W),
+      .NUM_RULES(CNT_RULES)
   ) u_cnt (
       .aclk         (aclk),
       .aresetn      (aresetn),

@@ -3,7 +3,8 @@
 `include "ard_defs.vh"
 
 module ard_verdict_cnt #(
-    parameter LEN_W = 24
+    parameter LEN_W     = 24,
+    parameter NUM_RULES = `ARD_NUM_RULES
 ) (
     input  wire                   aclk,
     input  wire                   aresetn,
@@ -25,8 +26,8 @@ module ard_verdict_cnt #(
 );
 
   localparam RULE_W = `ARD_RULE_W;
-  localparam NUM_RULES = `ARD_NUM_RULES;
-  localparam [RULE_W-1:0] RULE_COUNT = NUM_RULES;
+  localparam [RULE_W-1:0] RULE_COUNT = NUM_RULES[RULE_W-1:0];
+  localparam RAM_AW = $clog2(NUM_RULES);
   localparam [RULE_W-1:0] LAST_RULE = RULE_COUNT - 1'b1;
 
   // Counter word: packets in the low half, bytes in the high half. Each
@@ -239,14 +240,14 @@ module ard_verdict_cnt #(
   ard_ram_1r1w #(
       .WIDTH (WORD_W),
       .DEPTH (NUM_RULES),
-      .ADDR_W(RULE_W)
+      .ADDR_W(RAM_AW)
   ) u_ram (
       .clk    (aclk),
       .rd_en  (aresetn && issue_valid && !issue_clear),
-      .rd_addr(issue_rule),
+      .rd_addr(issue_rule[RAM_AW-1:0]),
       .rd_data(ram_rd_data),
       .wr_en  (aresetn && d_valid_reg && d_write_reg),
-      .wr_addr(d_rule_reg),
+      .wr_addr(d_rule_reg[RAM_AW-1:0]),
       .wr_data(d_word_reg)
   );
 
