@@ -211,7 +211,8 @@ module ard_verdict_log #(
 
   assign m_axis_log_tdata = out_m_data[0+:DATA_W];
   assign m_axis_log_tkeep = out_m_data[DATA_W+:KEEP_W];
-  assign m_axis_log_tlast = out_m_data[BEAT_W];
+  // Gate tlast with tvalid, since the FIFO word is unknown until written
+  assign m_axis_log_tlast = out_m_data[BEAT_W] && m_axis_log_tvalid;
   assign m_axis_log_tvalid = out_valid && aresetn;
 
   // Both ports can discard a record in one cycle, so discards are queued and

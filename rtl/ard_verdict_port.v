@@ -237,9 +237,11 @@ module ard_verdict_port #(
     end
   end
 
+  // Gate tlast with tvalid. The delay-line word is unknown until written,
+  // and tlast must be known in every cycle after reset.
   assign m_axis_tdata = out_data_reg;
   assign m_axis_tkeep = out_keep_reg;
-  assign m_axis_tlast = out_last_reg;
+  assign m_axis_tlast = out_last_reg && m_axis_tvalid;
   assign m_axis_tuser = out_user_reg;
   assign m_axis_tvalid = out_pass_reg && aresetn;
 
