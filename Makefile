@@ -32,6 +32,14 @@ LINT_TOPS := \
   ard_verdict:rtl/ard_verdict.f
 ELAB_TOPS := $(LINT_TOPS)
 
+# Reduced table sizes of ard_top for the layout flow, as NAME=VALUE. The
+# reduced build is linted and elaborated beside the full one.
+REDUCED_TOP := ard_top
+REDUCED_LIST := rtl/ard_top.f
+REDUCED_PARAMS := FT_BUCKETS=32 FT_WAYS=2 LBL_L3_DEPTH=16 LBL_L4_DEPTH=16 \
+  RFC_PORT_DEPTH=16 RFC_PROTO_DEPTH=16 RFC_T1_DEPTH=16 RFC_T2_DEPTH=16 \
+  RFC_T3_DEPTH=16 OVL_RULES=16 CNT_RULES=64
+
 INCLUDE_DIRS := rtl
 RAM_MACRO_DEFINE := ARD_RAM_MACROS
 RAM_MACRO_MODELS := rtl/macro_models/macro_models.f
@@ -89,6 +97,7 @@ help:
 	@echo "make mutants-draw  add rows to the mutant table up to MUTANT_COUNT"
 	@echo "make mutants-prove  run the equivalence proofs of the mutant table"
 	@echo "make coverage | formal | synth | pnr"
+	@echo "make pnr-eqcheck | pnr-sim-smoke | pnr-sim-reset  checks of the reduced layout and its netlists"
 	@echo "make clean"
 
 all: lint elab test
@@ -142,6 +151,27 @@ lint-slang-macros-$(1):
 endef
 
 $(foreach entry,$(LINT_TOPS),$(eval $(call lint_rules,$(call top_of,$(entry)),$(call list_of,$(entry)))))
+
+# Lint the reduced build of the layout flow beside the full one
+REDUCED_G_FLAGS := $(addprefix -G,$(REDUCED_PARAMS))
+REDUCED_LINT_TARGETS := lint-verilator-reduced lint-verilator-macros-reduced \
+  lint-slang-reduced lint-slang-macros-reduced
+
+.PHONY: $(REDUCED_LINT_TARGETS)
+lint-verilator-reduced:
+	@echo "lint: reduced $(REDUCED_TOP) with behavioural RAMs, Verilator"
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(REDUCED_TOP) $(VERILATOR_WAIVERS) -f $(REDUCED_LIST) $(REDUCED_G_FLAGS)
+lint-verilator-macros-reduced:
+	@echo "lint: reduced $(REDUCED_TOP) with RAM macros, Verilator"
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) --top-module $(REDUCED_TOP) $(VERILATOR_WAIVERS) -f $(REDUCED_LIST) $(REDUCED_G_FLAGS) $(RAM_MACRO_FLAGS)
+lint-slang-reduced:
+	@echo "lint: reduced $(REDUCED_TOP) with behavioural RAMs, slang"
+	$(SLANG) $(SLANG_FLAGS) -f $(SLANG_WAIVERS) --top $(REDUCED_TOP) -f $(REDUCED_LIST) $(REDUCED_G_FLAGS)
+lint-slang-macros-reduced:
+	@echo "lint: reduced $(REDUCED_TOP) with RAM macros, slang"
+	$(SLANG) $(SLANG_FLAGS) -f $(SLANG_WAIVERS) --top $(REDUCED_TOP) -f $(REDUCED_LIST) $(REDUCED_G_FLAGS) $(RAM_MACRO_FLAGS)
+
+LINT_TARGETS += $(REDUCED_LINT_TARGETS)
 
 lint: $(LINT_TARGETS)
 	@echo "lint: $(words $(LINT_TARGETS)) runs passed"
@@ -279,7 +309,7 @@ test: $(addprefix result-,$(TESTS))
 
 # Later flows
 
-formal synth pnr:
+formal synth:
 	@echo "make $@: not available yet"
 	@exit 1
 
