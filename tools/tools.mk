@@ -26,6 +26,18 @@ endef
 
 $(foreach entry,$(ELAB_TOPS),$(eval $(call elab_rule,$(call top_of,$(entry)),$(call list_of,$(entry)))))
 
+# The same check on the reduced build of the layout flow
+.PHONY: elab-reduced
+elab-reduced:
+	@$(call check_files,$(REDUCED_LIST) $(RAM_MACRO_MODELS))
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: reduced $(REDUCED_TOP)"
+	$(GATESYN) lint --top $(REDUCED_TOP) $(GATESYN_LINT_FLAGS) $(addprefix -G ,$(REDUCED_PARAMS)) \
+	  -f $(REDUCED_LIST) > $(BUILD)/elab/reduced.log 2>&1 || { cat $(BUILD)/elab/reduced.log; exit 1; }
+	@grep -E '^(Warning|ERROR)' $(BUILD)/elab/reduced.log | sed 's/^/    /' || true
+
+ELAB_TARGETS += elab-reduced
+
 # $(call four_state_test,NAME,TOP,FILE_LIST,C_SOURCES,EXTRA_FLAGS,PLUSARGS)
 # defines test-NAME, which runs TOP in the event-driven four-state simulator,
 # with random start values in the RAMs and FIFOs.
@@ -45,3 +57,4 @@ endef
 
 REQUIRED_TOOLS += $(GATESYN) $(POPPY)
 include tools/syn_unit.mk
+include tools/pnr.mk
