@@ -1,0 +1,44 @@
+# Layout of the reduced-size top on ASAP7
+
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PNR_ROOT := $(abspath $(PNR_DIR)/..)
+PNR_BUILD ?= $(PNR_ROOT)/build/pnr
+
+export PLATFORM = asap7
+export DESIGN_NAME = ard_top
+export DESIGN_NICKNAME = ard_top_reduced
+
+# Start from the netlist of synthesis, constrained by the synthesis SDC
+export SYNTH_NETLIST_FILES ?= $(PNR_BUILD)/synth/ard_top.v
+export SDC_FILE = $(PNR_ROOT)/syn/ard_top.sdc
+
+# RAM macros
+PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+
+# Place without timing, which is repaired after the clock tree, because the
+# timing-driven passes of global placement take most of the run at this size
+export GPL_TIMING_DRIVEN = 0
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
+
+# Record the sign-off figures at the end
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl

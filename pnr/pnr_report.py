@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Layout figures from the reports of the stock flow"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def fail(message):
+    print(f"pnr-report: FAIL, {message}")
+    sys.exit(1)
+
+
+def read_json(path):
+    if not path.is_file():
+        fail(f"missing {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        fail(f"cannot parse {path}: {error}")
+
+
+def metric(data, key, path):
+    if key not in data:
+        fail(f"no {key} in {path}")
+    return data[key]
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: pnr_report.py FLOW_DIR DESIGN_NICKNAME")
+        sys.exit(2)
+    flow_dir = Path(sys.argv[1])
+    nickname = sys.argv[2]
+    reports = flow_dir / "reports" / "asap7" / nickname / "base"
+    logs = flow_dir / "logs" / "asap7" / nickname / "base"
+    print(f"pnr-report: reading {reports}")
+
+    # Read slack per corner and unrouted nets
+    signoff_path = reports / "6_signoff.rpt"
+    if not signoff_path.is_file():
+        fail(f"missing {signoff_path}")
+    corners = {}
+    unrouted = None
+    for line in signoff_path.read_text().splitlines():
+        corner = re.fullmatch(r"corner (\S+) setup (\S+) hold (\S+)", line)
+        count = re.fullmatch(r"unrouted (\d+)", line)
+        if corner:
+            corners[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
+        elif count:
+            unrouted = int(count.group(1))
+        else:
+            fail(f"unparsed line in {signoff_path}: {line!r}")
+    for name in ("WC", "BC"):
+        if name not in corners:
+            fail(f"no corner {name} in {signoff_path}")
+    if unrouted is None:
+        fail(f"no unrouted count in {signoff_path}")
+
+    # Count the router's DRC violations in its last report
+    drc_path = reports / "5_route_drc.rpt"
+    if not drc_path.is_file():
+        fail(f"missing {drc_path}")
+    drc_count = sum(1 for line in drc_path.read_text().splitlines()
+                    if line.startswith("violation type:"))
+
+    # Read cells, area and utilization of the finished layout
+    finish_path = logs / "6_report.json"
+    finish = read_json(finish_path)
+    cells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
+    macros = metric(finish, "finish__design__instance__count__macros", finish_path)
+    area = metric(finish, "finish__design__instance__area", finish_path)
+    core = metric(finish, "finish__design__core__area", finish_path)
+    utilization = metric(finish, "finish__design__instance__utilization", finish_path)
+
+    # Print the figures and judge them
+    print(f"{'figure':<28}{'value':>14}")
+    for name, (setup, hold) in sorted(corners.items(), reverse=True):
+        print(f"{'setup slack ' + name + ' (ps)':<28}{setup:>14.1f}")
+        print(f"{'hold slack ' + name + ' (ps)':<28}{hold:>14.1f}")
+    print(f"{'router DRC violations':<28}{drc_count:>14}")
+    print(f"{'unrouted nets':<28}{unrouted:>14}")
+    print(f"{'standard cells':<28}{cells:>14}")
+    print(f"{'macros':<28}{macros:>14}")
+    print(f"{'cell area (um2)':<28}{area:>14.0f}")
+    print(f"{'core area (um2)':<28}{core:>14.0f}")
+    print(f"{'utilization (%)':<28}{100 * utilization:>14.1f}")
+
+    problems = []
+    for name, (setup, hold) in corners.items():
+        if setup < 0:
+            problems.append(f"setup slack {setup:.1f} ps at {name}")
+        if hold < 0:
+            problems.append(f"hold slack {hold:.1f} ps at {name}")
+    if drc_count:
+        problems.append(f"{drc_count} DRC violations")
+    if unrouted:
+        problems.append(f"{unrouted} unrouted nets")
+    if problems:
+        fail(", ".join(problems))
+    print("pnr-report: PASS, routed with no DRC violation and no negative slack at WC and BC")
+
+
+if __name__ == "__main__":
+    main()

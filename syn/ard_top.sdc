@@ -1,0 +1,52 @@
+# Ardabil-SPC top constraints, times in picoseconds
+
+# Clock
+create_clock -name aclk -period 2222 [get_ports aclk]
+set_clock_uncertainty -setup 60 [get_clocks aclk]
+set_clock_uncertainty -hold 20 [get_clocks aclk]
+
+# Port groups
+set stream_in [get_ports {s_axis0_tdata* s_axis0_tkeep* s_axis0_tlast s_axis0_tuser s_axis0_tvalid s_axis1_tdata* s_axis1_tkeep* s_axis1_tlast s_axis1_tuser s_axis1_tvalid}]
+set stream_ready [get_ports {s_axis0_tready s_axis1_tready}]
+set stream_out [get_ports {m_axis0_t* m_axis1_t*}]
+set log_out [get_ports {m_axis_log_tdata* m_axis_log_tkeep* m_axis_log_tlast m_axis_log_tvalid}]
+set log_ready [get_ports m_axis_log_tready]
+set axil_in [get_ports {s_axil_awaddr* s_axil_awprot* s_axil_awvalid s_axil_wdata* s_axil_wstrb* s_axil_wvalid s_axil_bready s_axil_araddr* s_axil_arprot* s_axil_arvalid s_axil_rready}]
+set axil_out [get_ports {s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready s_axil_rdata* s_axil_rresp* s_axil_rvalid}]
+
+# Packet streams
+# The MACs launch and capture these beats from their own registers next to
+# the block, so a quarter of the period is left to the wires on each side.
+set_input_delay -clock aclk -max 550 $stream_in
+set_input_delay -clock aclk -min 50 $stream_in
+set_output_delay -clock aclk -max 550 $stream_ready
+set_output_delay -clock aclk -min 0 $stream_ready
+set_output_delay -clock aclk -max 550 $stream_out
+set_output_delay -clock aclk -min 0 $stream_out
+
+# Log stream
+set_output_delay -clock aclk -max 550 $log_out
+set_output_delay -clock aclk -min 0 $log_out
+set_input_delay -clock aclk -max 550 $log_ready
+set_input_delay -clock aclk -min 50 $log_ready
+
+# Control port
+# The AXI4-Lite interconnect decodes in front of the block, so its inputs
+# arrive later than the stream beats.
+set_input_delay -clock aclk -max 800 $axil_in
+set_input_delay -clock aclk -min 50 $axil_in
+set_output_delay -clock aclk -max 800 $axil_out
+set_output_delay -clock aclk -min 0 $axil_out
+
+# Interrupt
+set_output_delay -clock aclk -max 800 [get_ports irq]
+set_output_delay -clock aclk -min 0 [get_ports irq]
+
+# Reset
+# The synchronous reset fans out to every control register on one net that
+# is not buffered before placement, so only data pins are timed here and
+# the path from aresetn is false. A layout step that has buffered the net
+# can time it by removing this exception with unset_path_exceptions.
+set_input_delay -clock aclk -max 550 [get_ports aresetn]
+set_input_delay -clock aclk -min 50 [get_ports aresetn]
+set_false_path -from [get_ports aresetn]
