@@ -15,6 +15,10 @@ package tb_pkg;
     input string case_dir,
     input string source_dir
   );
+  import "DPI-C" function void tb_dpi_sizes(
+    input int init_done_cycle,
+    input int scan_start_cycle
+  );
   import "DPI-C" function void tb_edge(input longint cycle);
   import "DPI-C" function void tb_host_step(
     input  longint cycle,

@@ -1,16 +1,33 @@
 /* Reference model behind the testbench */
 
+#include <stdio.h>
 #include <string.h>
 
 #include "tb_ref.h"
 
 static ard_model *model;
+static int sizes_set;
+static ard_model_config sizes;
+
+/* Start-up times of a design built with fewer counters and buckets */
+void tb_dpi_sizes(int init_done_cycle, int scan_start_cycle)
+{
+    sizes.init_done_cycle = (uint64_t)init_done_cycle;
+    sizes.scan_start_cycle = (uint64_t)scan_start_cycle;
+    sizes_set = 1;
+    printf("testbench: model with INIT_DONE at cycle %d, first scan at cycle %d\n",
+           init_done_cycle, scan_start_cycle);
+}
 
 void tb_ref_init(void)
 {
     ard_model_config config;
 
     ard_model_default_config(&config);
+    if (sizes_set) {
+        config.init_done_cycle = sizes.init_done_cycle;
+        config.scan_start_cycle = sizes.scan_start_cycle;
+    }
     model = ard_model_new(&config);
     if (model == NULL) {
         tb_fail("reference model not created");

@@ -7,6 +7,7 @@
 #include "tb_traffic.h"
 
 void tb_ref_init(void);
+void tb_dpi_sizes(int init_done_cycle, int scan_start_cycle);
 void tb_ref_reset(void);
 
 /* Hand a queued packet to the model, and the model's current time */

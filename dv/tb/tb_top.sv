@@ -102,12 +102,20 @@ module tb_top;
     string test_name;
     string case_dir;
     string source_dir;
+    int init_done_cycle;
+    int scan_start_cycle;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "build/tb/cases";
     if (!$value$plusargs("sources=%s", source_dir)) source_dir = "dv/tests/cases";
     void'($value$plusargs("max_cycles=%d", max_cycles));
+
+    // Set the model's start-up times for a design built with smaller tables
+    if ($value$plusargs("init_done_cycle=%d", init_done_cycle) &&
+        $value$plusargs("scan_start_cycle=%d", scan_start_cycle)) begin
+      tb_dpi_sizes(init_done_cycle, scan_start_cycle);
+    end
 
     driver0 = new(s_axis0, 0);
     driver1 = new(s_axis1, 1);
