@@ -42,7 +42,7 @@ pnr-synth:
 	  top=$(REDUCED_TOP) root=$(PNR_ROOT) files=$(PNR_ROOT)/$(REDUCED_LIST) \
 	  sdc=$(PNR_ROOT)/syn/ard_top.sdc threads=$(PNR_SYNTH_THREADS) netlist=$(PNR_NETLIST) \
 	  libs="$(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS)" define=$(RAM_MACRO_DEFINE) \
-	  params="$(REDUCED_PARAMS)" stages=$(PNR_BUILD)/synth/stages > synth.log 2>&1 \
+	  parameter="$(REDUCED_PARAMS)" stages=$(PNR_BUILD)/synth/stages > synth.log 2>&1 \
 	  || { tail -30 synth.log; exit 1; }
 	@grep -E "FLOW-04[0-9]|^worst slack" $(PNR_BUILD)/synth/synth.log | sed 's/^/    /'
 	@test -s $(PNR_NETLIST) || { echo "pnr-synth: no netlist"; exit 1; }

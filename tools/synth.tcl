@@ -15,7 +15,6 @@ array set option {
   netlist ""
   paths 400
   root .
-  params ""
   stages ""
 }
 foreach word $argv {
@@ -93,14 +92,13 @@ foreach folder [lsort -unique $includes] {
 foreach name $option(define) {
   lappend read_words -define $name
 }
-foreach name $option(params) {
-  lappend read_words -parameter $name
-}
 foreach name $option(blackbox) {
   lappend read_words -blackbox $name
 }
 foreach setting $option(parameter) {
-  lappend read_words -parameter $setting
+  if {$setting ne "-parameter"} {
+    lappend read_words -parameter $setting
+  }
 }
 read_rtl {*}$read_words {*}$sources
 link_design $option(top)
