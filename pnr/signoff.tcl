@@ -10,10 +10,10 @@ foreach corner $::env(CORNERS) {
   puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
 
-# Count signal nets with two or more pins and no wire
+# Count signal and clock nets with two or more pins and no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
