@@ -47,13 +47,14 @@ pnr-synth:
 	@grep -E "FLOW-04[0-9]|^worst slack" $(PNR_BUILD)/synth/synth.log | sed 's/^/    /'
 	@test -s $(PNR_NETLIST) || { echo "pnr-synth: no netlist"; exit 1; }
 
-# The stock flow from the netlist to GDS, every stage redone
+# The stock flow from the netlist to GDS, every stage redone. It runs
+# without the project's make options, whose parallel jobs it does not need.
 pnr-flow: pnr-synth
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr-flow: FLOW_HOME is not set"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr-flow: missing $(LAYPNR)"; exit 1; }
 	@rm -rf $(PNR_BUILD)/flow && mkdir -p $(PNR_BUILD)/flow
 	@echo "pnr-flow: placing and routing $(PNR_NICKNAME) on $(PNR_CORES) cores, log in $(PNR_BUILD)/flow/flow.log"
-	cd $(PNR_BUILD)/flow && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_BUILD)/flow && TMPDIR=/tmp env -u MAKEFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
 	  NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
