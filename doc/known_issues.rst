@@ -16,13 +16,12 @@ No test is known to fail.
 Flows not yet available
 -----------------------
 
-``make formal``, ``make synth`` and ``make pnr`` stop with an error that
-says they are not available yet. The SymbiYosys proofs of forwarding and
-key uniqueness on a 2-bucket, 2-way flow table are not part of the
-project yet. The full-size design has not been synthesized or timed,
-and nothing has been placed or routed. The only timing figure is the
-flow table's unit run (``make syn-ftab``), which meets 450 MHz only with
-the synthesis tool's speed goal.
+``make formal`` and ``make synth`` stop with an error that says they are
+not available yet. The SymbiYosys proofs of forwarding and key uniqueness
+on a 2-bucket, 2-way flow table are not part of the project yet. The
+full-size design has not been synthesized or timed. The only full-size
+timing figure is the flow table's unit run (``make syn-ftab``), which
+meets 450 MHz only with the synthesis tool's speed goal.
 
 Coverage and mutants outside CI
 -------------------------------
@@ -50,6 +49,67 @@ occupancy) is measured in the model at full scale (``make
 model-placement``). On the RTL, ``test-review_placement`` reaches 85 %
 occupancy and runs 800 host inserts there, far too few to measure the
 target itself.
+
+Layout at reduced size
+----------------------
+
+``make pnr`` lays out ``ard_top`` with the reduced table sizes of
+``REDUCED_PARAMS`` in the Makefile. Its netlist holds 476,562 cells, of
+which 146,129 are registers, and 308 RAM macros, far above the 40,000
+cells aimed at for the reduced build. Most registers sit in the
+parsers, the hash, the flow-table pipeline and the label lines, whose
+widths do not depend on the table sizes, so no choice of sizes brings the
+whole top below that figure.
+
+The layout misses hold at the port inputs. After the clock tree the
+insertion delay is 481 to 773 ps, and ``syn/ard_top.sdc`` times every
+port against the ideal clock at the port, so an input with its minimum
+delay of 50 ps arrives about 650 ps before the capturing register's clock
+edge. The first run (``make pnr``) found 28,056 hold violations after the
+clock tree. Its hold repair had inserted 37,568 delay buffers and brought
+the worst hold slack from -648.0 ps to -488.7 ps (total -176 ns) when it
+was stopped after 45 minutes, still at the clock-tree step. Setup after
+the post-tree repair was -21.1 ps, at ``s_axil_wready``, whose output
+path also pays the tree's latency. The port delays have to be given
+against a clock that carries the tree's latency (a virtual clock that
+the layout aligns to the tree) before the layout can close.
+
+A second run started from the first run's placement with the hold repair
+turned off (``HOLD_SLACK_MARGIN=-700`` given to the flow by hand), so
+that it could reach routing. After its clock tree the worst setup slack
+was -2.8 ps (``s_axil_wready``) and the worst hold slack -648.0 ps, with
+a total of -2,397 ns. After global routing and its repair, setup was met
+(+23.6 ps), hold was -677.3 ps (total -2,586 ns), and 1,805 tracks
+remained overflowed on 1,761 global-routing edges. Detailed routing then
+finished with no DRC violation and no unrouted net, and the report script
+that ``make pnr-report`` runs gave the figures below. The worst hold path
+of the final timing report runs from an input port (``s_axil_wdata[6]``
+to ``u_ctl.u_axil.w_data_reg[6]``). Because the hold repair was off, the
+hold figures also cover register paths that the repair would pad.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Worst setup slack (ps)
+     - +78.3
+     - +701.4
+   * - Worst hold slack (ps)
+     - -590.9
+     - -341.4
+
+The layout holds 591,466 standard cells and 308 macros, 200,445 um2 of
+cells in a core of 481,310 um2 (41.6 % utilization).
+
+``make pnr-eqcheck`` on the second run's routed netlist had not finished
+when this list was written. The same job on the synthesized netlist of the reduced top gave no answer
+within its 30-minute budget (exit 2, budget exhausted, on a machine
+shared with seven other jobs), so the equivalence of the reduced netlist
+with its RTL is unproven. A second try that pairs the registers one to
+one ended without an answer too (exit 2), because some registers of the
+reference have no partner in the netlist.
 
 Weaknesses
 ----------
