@@ -28,9 +28,12 @@ PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.
 
 .PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-sim-smoke pnr-sim-reset
 
+# Run both checks of the layout, and fail if either fails
 pnr: pnr-flow
-	@$(MAKE) --no-print-directory pnr-report
-	@$(MAKE) --no-print-directory pnr-eqcheck
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	$(MAKE) --no-print-directory pnr-eqcheck || status=1; \
+	exit $$status
 
 # Synthesis of the reduced top with the options of make synth
 pnr-synth:
