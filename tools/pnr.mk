@@ -97,6 +97,8 @@ pnr-eqcheck:
 	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['aclk']"; \
+	  echo "reset: {aresetn: 0}"; \
+	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(PNR_EQ_THREADS)"; \
 	  echo "budget_rss_gb: 8"; \
@@ -104,7 +106,7 @@ pnr-eqcheck:
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; } > $(PNR_EQ_DIR)/job.yaml
 	@echo "pnr-eqcheck: proving the routed netlist equal to the RTL"
-	@cd $(PNR_EQ_DIR) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	@cd $(PNR_EQ_DIR) && status=0 && { $(EQCHECK) --config job.yaml > run.log 2>&1 || status=$$?; }; \
 	  tail -5 run.log; \
 	  if [ $$status -eq 0 ]; then echo "pnr-eqcheck: PASS, routed netlist equal to the RTL"; \
 	  else echo "pnr-eqcheck: FAIL, exit $$status (1 not equal, 2 no answer, 3 to 5 refused or not run)"; exit 1; fi
