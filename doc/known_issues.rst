@@ -103,8 +103,11 @@ hold figures also cover register paths that the repair would pad.
 The layout holds 591,466 standard cells and 308 macros, 200,445 um2 of
 cells in a core of 481,310 um2 (41.6 % utilization).
 
-``make pnr-eqcheck`` on the second run's routed netlist had not finished
-when this list was written. The same job on the synthesized netlist of the reduced top gave no answer
+``make pnr-eqcheck`` on the second run's routed netlist ended without an
+answer after its 30-minute budget (exit 2), because the job named no
+reset and no relation between the registers was found from an arbitrary
+start state. The job now names ``aresetn`` low for two cycles, and has
+not been run since. The same job on the synthesized netlist of the reduced top gave no answer
 within its 30-minute budget (exit 2, budget exhausted, on a machine
 shared with seven other jobs), so the equivalence of the reduced netlist
 with its RTL is unproven. A second try that pairs the registers one to
