@@ -15,6 +15,7 @@ array set option {
   netlist ""
   paths 400
   root .
+  stages ""
 }
 foreach word $argv {
   set split [string first = $word]
@@ -110,7 +111,11 @@ set_layout_estimate -figures {pin_trees 4}
 
 # Build the netlist
 puts "synth: building $option(top)"
-synthesize -effort medium -goal balanced
+set synth_words {-effort medium -goal balanced}
+if {$option(stages) ne ""} {
+  lappend synth_words -stages $option(stages)
+}
+synthesize {*}$synth_words
 
 # Report timing, cells and area
 puts "synth: reports"
