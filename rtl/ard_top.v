@@ -18,182 +18,182 @@ module ard_top #(
     parameter OVL_RULES       = `ARD_OVL_RULES,
     parameter CNT_RULES       = `ARD_NUM_RULES
 ) (
-    input  wire                         aclk,
-    input  wire                         aresetn,
+    input wire aclk,
+    input wire aresetn,
 
-    input  wire [`ARD_DATA_W-1:0]       s_axis0_tdata,
-    input  wire [`ARD_KEEP_W-1:0]       s_axis0_tkeep,
-    input  wire                         s_axis0_tlast,
-    input  wire                         s_axis0_tuser,
-    input  wire                         s_axis0_tvalid,
-    output wire                         s_axis0_tready,
+    input  wire [`ARD_DATA_W-1:0] s_axis0_tdata,
+    input  wire [`ARD_KEEP_W-1:0] s_axis0_tkeep,
+    input  wire                   s_axis0_tlast,
+    input  wire                   s_axis0_tuser,
+    input  wire                   s_axis0_tvalid,
+    output wire                   s_axis0_tready,
 
-    input  wire [`ARD_DATA_W-1:0]       s_axis1_tdata,
-    input  wire [`ARD_KEEP_W-1:0]       s_axis1_tkeep,
-    input  wire                         s_axis1_tlast,
-    input  wire                         s_axis1_tuser,
-    input  wire                         s_axis1_tvalid,
-    output wire                         s_axis1_tready,
+    input  wire [`ARD_DATA_W-1:0] s_axis1_tdata,
+    input  wire [`ARD_KEEP_W-1:0] s_axis1_tkeep,
+    input  wire                   s_axis1_tlast,
+    input  wire                   s_axis1_tuser,
+    input  wire                   s_axis1_tvalid,
+    output wire                   s_axis1_tready,
 
-    output wire [`ARD_DATA_W-1:0]       m_axis0_tdata,
-    output wire [`ARD_KEEP_W-1:0]       m_axis0_tkeep,
-    output wire                         m_axis0_tlast,
-    output wire                         m_axis0_tuser,
-    output wire                         m_axis0_tvalid,
+    output wire [`ARD_DATA_W-1:0] m_axis0_tdata,
+    output wire [`ARD_KEEP_W-1:0] m_axis0_tkeep,
+    output wire                   m_axis0_tlast,
+    output wire                   m_axis0_tuser,
+    output wire                   m_axis0_tvalid,
 
-    output wire [`ARD_DATA_W-1:0]       m_axis1_tdata,
-    output wire [`ARD_KEEP_W-1:0]       m_axis1_tkeep,
-    output wire                         m_axis1_tlast,
-    output wire                         m_axis1_tuser,
-    output wire                         m_axis1_tvalid,
+    output wire [`ARD_DATA_W-1:0] m_axis1_tdata,
+    output wire [`ARD_KEEP_W-1:0] m_axis1_tkeep,
+    output wire                   m_axis1_tlast,
+    output wire                   m_axis1_tuser,
+    output wire                   m_axis1_tvalid,
 
-    output wire [`ARD_DATA_W-1:0]       m_axis_log_tdata,
-    output wire [`ARD_KEEP_W-1:0]       m_axis_log_tkeep,
-    output wire                         m_axis_log_tlast,
-    output wire                         m_axis_log_tvalid,
-    input  wire                         m_axis_log_tready,
+    output wire [`ARD_DATA_W-1:0] m_axis_log_tdata,
+    output wire [`ARD_KEEP_W-1:0] m_axis_log_tkeep,
+    output wire                   m_axis_log_tlast,
+    output wire                   m_axis_log_tvalid,
+    input  wire                   m_axis_log_tready,
 
-    input  wire [`ARD_AXIL_AW-1:0]      s_axil_awaddr,
-    input  wire [2:0]                   s_axil_awprot,
-    input  wire                         s_axil_awvalid,
-    output wire                         s_axil_awready,
-    input  wire [31:0]                  s_axil_wdata,
-    input  wire [3:0]                   s_axil_wstrb,
-    input  wire                         s_axil_wvalid,
-    output wire                         s_axil_wready,
-    output wire [1:0]                   s_axil_bresp,
-    output wire                         s_axil_bvalid,
-    input  wire                         s_axil_bready,
-    input  wire [`ARD_AXIL_AW-1:0]      s_axil_araddr,
-    input  wire [2:0]                   s_axil_arprot,
-    input  wire                         s_axil_arvalid,
-    output wire                         s_axil_arready,
-    output wire [31:0]                  s_axil_rdata,
-    output wire [1:0]                   s_axil_rresp,
-    output wire                         s_axil_rvalid,
-    input  wire                         s_axil_rready,
+    input  wire [`ARD_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [             2:0] s_axil_awprot,
+    input  wire                    s_axil_awvalid,
+    output wire                    s_axil_awready,
+    input  wire [            31:0] s_axil_wdata,
+    input  wire [             3:0] s_axil_wstrb,
+    input  wire                    s_axil_wvalid,
+    output wire                    s_axil_wready,
+    output wire [             1:0] s_axil_bresp,
+    output wire                    s_axil_bvalid,
+    input  wire                    s_axil_bready,
+    input  wire [`ARD_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [             2:0] s_axil_arprot,
+    input  wire                    s_axil_arvalid,
+    output wire                    s_axil_arready,
+    output wire [            31:0] s_axil_rdata,
+    output wire [             1:0] s_axil_rresp,
+    output wire                    s_axil_rvalid,
+    input  wire                    s_axil_rready,
 
-    output wire                         irq
+    output wire irq
 );
 
   // Parser keys
-  wire                              key0_valid;
-  wire [`ARD_KEY_W-1:0]             key0_data;
-  wire                              key1_valid;
-  wire [`ARD_KEY_W-1:0]             key1_data;
+  wire                                   key0_valid;
+  wire [                 `ARD_KEY_W-1:0] key0_data;
+  wire                                   key1_valid;
+  wire [                 `ARD_KEY_W-1:0] key1_data;
 
   // Slot output, one operation per cycle
-  wire                              op_valid;
-  wire [`ARD_OPB_W-1:0]             op_data;
+  wire                                   op_valid;
+  wire [                 `ARD_OPB_W-1:0] op_data;
 
   // Overrun drops straight to the verdict rings
-  wire [1:0]                        ovr_valid;
-  wire [2*`ARD_SEQ_W-1:0]           ovr_seq;
+  wire [                            1:0] ovr_valid;
+  wire [               2*`ARD_SEQ_W-1:0] ovr_seq;
 
   // Time, flush and scanner bookkeeping
-  wire [31:0]                       now_us;
-  wire                              fmark;
-  wire [`ARD_RULE_W-1:0]            flush_rule;
-  wire [`ARD_FT_BKT_W-1:0]          scan_index;
-  wire                              scan_take;
-  wire                              flush_done;
-  wire                              reval_busy;
-  wire                              reval_start;
+  wire [                           31:0] now_us;
+  wire                                   fmark;
+  wire [                `ARD_RULE_W-1:0] flush_rule;
+  wire [              `ARD_FT_BKT_W-1:0] scan_index;
+  wire                                   scan_take;
+  wire                                   flush_done;
+  wire                                   reval_busy;
+  wire                                   reval_start;
 
   // Host flow commands into the maintenance slot
-  wire                              hcmd_valid;
-  wire                              hcmd_ready;
-  wire [`ARD_OP_W-1:0]              hcmd_kind;
-  wire [`ARD_KEY_W-1:0]             hcmd_key;
-  wire [`ARD_ST_W-1:0]              hcmd_state;
-  wire [31:0]                       hcmd_timeout;
-  wire [`ARD_RULE_W-1:0]            hcmd_rule;
+  wire                                   hcmd_valid;
+  wire                                   hcmd_ready;
+  wire [                  `ARD_OP_W-1:0] hcmd_kind;
+  wire [                 `ARD_KEY_W-1:0] hcmd_key;
+  wire [                  `ARD_ST_W-1:0] hcmd_state;
+  wire [                           31:0] hcmd_timeout;
+  wire [                `ARD_RULE_W-1:0] hcmd_rule;
 
   // Host flow command results
-  wire                              hres_valid;
-  wire [`ARD_CS_W-1:0]              hres_status;
-  wire [`ARD_ST_W-1:0]              hres_state;
-  wire [31:0]                       hres_age;
-  wire [`ARD_RULE_W-1:0]            hres_rule;
-  wire [31:0]                       hres_timeout;
+  wire                                   hres_valid;
+  wire [                  `ARD_CS_W-1:0] hres_status;
+  wire [                  `ARD_ST_W-1:0] hres_state;
+  wire [                           31:0] hres_age;
+  wire [                `ARD_RULE_W-1:0] hres_rule;
+  wire [                           31:0] hres_timeout;
 
   // Epoch and per-bank policy state
-  wire                              epoch;
-  wire [1:0]                        policy_valid;
-  wire [2*`ARD_GEN_W-1:0]           policy_gen;
+  wire                                   epoch;
+  wire [                            1:0] policy_valid;
+  wire [               2*`ARD_GEN_W-1:0] policy_gen;
 
   // Host table port
-  wire                              tbl_req;
-  wire                              tbl_we;
-  wire                              tbl_bank;
-  wire [`ARD_TBL_W-1:0]             tbl_id;
-  wire [`ARD_TBL_ADDR_W-1:0]        tbl_addr;
-  wire [`ARD_TBL_DATA_W-1:0]        tbl_wdata;
-  wire                              lbl_tbl_ack;
-  wire [`ARD_TBL_DATA_W-1:0]        lbl_tbl_rdata;
-  wire                              rfc_tbl_ack;
-  wire [`ARD_TBL_DATA_W-1:0]        rfc_tbl_rdata;
+  wire                                   tbl_req;
+  wire                                   tbl_we;
+  wire                                   tbl_bank;
+  wire [                 `ARD_TBL_W-1:0] tbl_id;
+  wire [            `ARD_TBL_ADDR_W-1:0] tbl_addr;
+  wire [            `ARD_TBL_DATA_W-1:0] tbl_wdata;
+  wire                                   lbl_tbl_ack;
+  wire [            `ARD_TBL_DATA_W-1:0] lbl_tbl_rdata;
+  wire                                   rfc_tbl_ack;
+  wire [            `ARD_TBL_DATA_W-1:0] rfc_tbl_rdata;
 
   // Overlay host port
-  wire                              ovl_we;
-  wire [`ARD_OVL_IDX_W-1:0]         ovl_index;
-  wire [`ARD_OVL_RULE_W-1:0]        ovl_wrule;
-  wire [`ARD_OVL_IDX_W-1:0]         ovl_rd_index;
-  wire [`ARD_OVL_RULE_W-1:0]        ovl_rd_rule;
+  wire                                   ovl_we;
+  wire [             `ARD_OVL_IDX_W-1:0] ovl_index;
+  wire [            `ARD_OVL_RULE_W-1:0] ovl_wrule;
+  wire [             `ARD_OVL_IDX_W-1:0] ovl_rd_index;
+  wire [            `ARD_OVL_RULE_W-1:0] ovl_rd_rule;
 
   // Configuration registers
-  wire [31:0]                       hash_salt0;
-  wire [31:0]                       hash_salt1;
-  wire [`ARD_ACT_W-1:0]             default_action;
-  wire                              nopolicy_fwd;
-  wire                              collision_fwd;
-  wire [15:0]                       exc_fwd;
-  wire [32*`ARD_NUM_TIMEOUTS-1:0]   timeouts;
-  wire                              log_enable;
+  wire [                           31:0] hash_salt0;
+  wire [                           31:0] hash_salt1;
+  wire [                 `ARD_ACT_W-1:0] default_action;
+  wire                                   nopolicy_fwd;
+  wire                                   collision_fwd;
+  wire [                           15:0] exc_fwd;
+  wire [       32*`ARD_NUM_TIMEOUTS-1:0] timeouts;
+  wire                                   log_enable;
 
   // Labels
-  wire                              lbl_valid;
-  wire [`ARD_LABEL_W-1:0]           src_label;
-  wire                              src_uncovered;
-  wire [`ARD_LABEL_W-1:0]           dst_label;
-  wire                              dst_uncovered;
+  wire                                   lbl_valid;
+  wire [               `ARD_LABEL_W-1:0] src_label;
+  wire                                   src_uncovered;
+  wire [               `ARD_LABEL_W-1:0] dst_label;
+  wire                                   dst_uncovered;
 
   // RFC result
-  wire                              rfc_valid;
-  wire                              rfc_match;
-  wire [`ARD_ACT_W-1:0]             rfc_action;
-  wire [11:0]                       rfc_rule;
+  wire                                   rfc_valid;
+  wire                                   rfc_match;
+  wire [                 `ARD_ACT_W-1:0] rfc_action;
+  wire [                           11:0] rfc_rule;
 
   // Merged classification result
-  wire                              cls_valid;
-  wire [`ARD_CLS_W-1:0]             cls_data;
+  wire                                   cls_valid;
+  wire [                 `ARD_CLS_W-1:0] cls_data;
 
   // Hashed operation
-  wire                              hop_valid;
-  wire [`ARD_OPB_W-1:0]             hop_data;
-  wire [`ARD_CANON_W-1:0]           hop_canon;
-  wire                              hop_dir;
-  wire [4*`ARD_FT_BKT_W-1:0]        hop_index;
+  wire                                   hop_valid;
+  wire [                 `ARD_OPB_W-1:0] hop_data;
+  wire [               `ARD_CANON_W-1:0] hop_canon;
+  wire                                   hop_dir;
+  wire [            4*`ARD_FT_BKT_W-1:0] hop_index;
 
   // Verdicts into the rings
-  wire                              vd_valid;
-  wire                              vd_port;
-  wire [`ARD_SEQ_W-1:0]             vd_seq;
-  wire [`ARD_VD_W-1:0]              vd_data;
+  wire                                   vd_valid;
+  wire                                   vd_port;
+  wire [                 `ARD_SEQ_W-1:0] vd_seq;
+  wire [                  `ARD_VD_W-1:0] vd_data;
 
   // Flow table status
-  wire                              ftab_init_done;
+  wire                                   ftab_init_done;
 
   // Counter host port
-  wire                              cnt_rd_req;
-  wire [`ARD_RULE_W-1:0]            cnt_rd_rule;
-  wire                              cnt_rd_ack;
-  wire [127:0]                      cnt_rd_data;
-  wire                              cnt_clr_req;
-  wire [`ARD_RULE_W-1:0]            cnt_clr_rule;
-  wire                              cnt_clr_all;
-  wire                              cnt_clr_ack;
-  wire                              cnt_init_done;
+  wire                                   cnt_rd_req;
+  wire [                `ARD_RULE_W-1:0] cnt_rd_rule;
+  wire                                   cnt_rd_ack;
+  wire [                          127:0] cnt_rd_data;
+  wire                                   cnt_clr_req;
+  wire [                `ARD_RULE_W-1:0] cnt_clr_rule;
+  wire                                   cnt_clr_all;
+  wire                                   cnt_clr_ack;
+  wire                                   cnt_init_done;
 
   // Statistics increments
   wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_slot;
@@ -359,33 +359,33 @@ module ard_top #(
       .BUCKETS(FT_BUCKETS),
       .WAYS   (FT_WAYS)
   ) u_ftab (
-      .aclk          (aclk),
-      .aresetn       (aresetn),
-      .hop_valid     (hop_valid),
-      .hop_data      (hop_data),
-      .hop_canon     (hop_canon),
-      .hop_dir       (hop_dir),
-      .hop_index     (hop_index),
-      .cls_valid     (cls_valid),
-      .cls_data      (cls_data),
-      .policy_valid  (policy_valid),
-      .policy_gen    (policy_gen),
-      .nopolicy_fwd  (nopolicy_fwd),
-      .collision_fwd (collision_fwd),
-      .exc_fwd       (exc_fwd),
-      .timeouts      (timeouts),
-      .init_done     (ftab_init_done),
-      .vd_valid      (vd_valid),
-      .vd_port       (vd_port),
-      .vd_seq        (vd_seq),
-      .vd_data       (vd_data),
-      .hres_valid    (hres_valid),
-      .hres_status   (hres_status),
-      .hres_state    (hres_state),
-      .hres_age      (hres_age),
-      .hres_rule     (hres_rule),
-      .hres_timeout  (hres_timeout),
-      .stat_inc      (stat_ftab)
+      .aclk         (aclk),
+      .aresetn      (aresetn),
+      .hop_valid    (hop_valid),
+      .hop_data     (hop_data),
+      .hop_canon    (hop_canon),
+      .hop_dir      (hop_dir),
+      .hop_index    (hop_index),
+      .cls_valid    (cls_valid),
+      .cls_data     (cls_data),
+      .policy_valid (policy_valid),
+      .policy_gen   (policy_gen),
+      .nopolicy_fwd (nopolicy_fwd),
+      .collision_fwd(collision_fwd),
+      .exc_fwd      (exc_fwd),
+      .timeouts     (timeouts),
+      .init_done    (ftab_init_done),
+      .vd_valid     (vd_valid),
+      .vd_port      (vd_port),
+      .vd_seq       (vd_seq),
+      .vd_data      (vd_data),
+      .hres_valid   (hres_valid),
+      .hres_status  (hres_status),
+      .hres_state   (hres_state),
+      .hres_age     (hres_age),
+      .hres_rule    (hres_rule),
+      .hres_timeout (hres_timeout),
+      .stat_inc     (stat_ftab)
   );
 
   // Time, scanner, flush and revalidation bookkeeping
@@ -459,81 +459,81 @@ module ard_top #(
 
   // Registers, windows, commands and interrupts
   ard_ctl u_ctl (
-      .aclk          (aclk),
-      .aresetn       (aresetn),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .irq           (irq),
-      .now_us        (now_us),
-      .epoch         (epoch),
-      .policy_valid  (policy_valid),
-      .policy_gen    (policy_gen),
-      .reval_start   (reval_start),
-      .reval_busy    (reval_busy),
-      .tbl_req       (tbl_req),
-      .tbl_we        (tbl_we),
-      .tbl_bank      (tbl_bank),
-      .tbl_id        (tbl_id),
-      .tbl_addr      (tbl_addr),
-      .tbl_wdata     (tbl_wdata),
-      .lbl_tbl_ack   (lbl_tbl_ack),
-      .lbl_tbl_rdata (lbl_tbl_rdata),
-      .rfc_tbl_ack   (rfc_tbl_ack),
-      .rfc_tbl_rdata (rfc_tbl_rdata),
-      .ovl_we        (ovl_we),
-      .ovl_index     (ovl_index),
-      .ovl_wrule     (ovl_wrule),
-      .ovl_rd_index  (ovl_rd_index),
-      .ovl_rd_rule   (ovl_rd_rule),
-      .hcmd_valid    (hcmd_valid),
-      .hcmd_ready    (hcmd_ready),
-      .hcmd_kind     (hcmd_kind),
-      .hcmd_key      (hcmd_key),
-      .hcmd_state    (hcmd_state),
-      .hcmd_timeout  (hcmd_timeout),
-      .hcmd_rule     (hcmd_rule),
-      .hres_valid    (hres_valid),
-      .hres_status   (hres_status),
-      .hres_state    (hres_state),
-      .hres_age      (hres_age),
-      .hres_rule     (hres_rule),
-      .hres_timeout  (hres_timeout),
-      .flush_done    (flush_done),
-      .ftab_init_done(ftab_init_done),
-      .cnt_rd_req    (cnt_rd_req),
-      .cnt_rd_rule   (cnt_rd_rule),
-      .cnt_rd_ack    (cnt_rd_ack),
-      .cnt_rd_data   (cnt_rd_data),
-      .cnt_clr_req   (cnt_clr_req),
-      .cnt_clr_rule  (cnt_clr_rule),
-      .cnt_clr_all   (cnt_clr_all),
-      .cnt_clr_ack   (cnt_clr_ack),
-      .cnt_init_done (cnt_init_done),
-      .hash_salt0    (hash_salt0),
-      .hash_salt1    (hash_salt1),
-      .default_action(default_action),
-      .nopolicy_fwd  (nopolicy_fwd),
-      .collision_fwd (collision_fwd),
-      .exc_fwd       (exc_fwd),
-      .timeouts      (timeouts),
-      .log_enable    (log_enable),
+      .aclk            (aclk),
+      .aresetn         (aresetn),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq             (irq),
+      .now_us          (now_us),
+      .epoch           (epoch),
+      .policy_valid    (policy_valid),
+      .policy_gen      (policy_gen),
+      .reval_start     (reval_start),
+      .reval_busy      (reval_busy),
+      .tbl_req         (tbl_req),
+      .tbl_we          (tbl_we),
+      .tbl_bank        (tbl_bank),
+      .tbl_id          (tbl_id),
+      .tbl_addr        (tbl_addr),
+      .tbl_wdata       (tbl_wdata),
+      .lbl_tbl_ack     (lbl_tbl_ack),
+      .lbl_tbl_rdata   (lbl_tbl_rdata),
+      .rfc_tbl_ack     (rfc_tbl_ack),
+      .rfc_tbl_rdata   (rfc_tbl_rdata),
+      .ovl_we          (ovl_we),
+      .ovl_index       (ovl_index),
+      .ovl_wrule       (ovl_wrule),
+      .ovl_rd_index    (ovl_rd_index),
+      .ovl_rd_rule     (ovl_rd_rule),
+      .hcmd_valid      (hcmd_valid),
+      .hcmd_ready      (hcmd_ready),
+      .hcmd_kind       (hcmd_kind),
+      .hcmd_key        (hcmd_key),
+      .hcmd_state      (hcmd_state),
+      .hcmd_timeout    (hcmd_timeout),
+      .hcmd_rule       (hcmd_rule),
+      .hres_valid      (hres_valid),
+      .hres_status     (hres_status),
+      .hres_state      (hres_state),
+      .hres_age        (hres_age),
+      .hres_rule       (hres_rule),
+      .hres_timeout    (hres_timeout),
+      .flush_done      (flush_done),
+      .ftab_init_done  (ftab_init_done),
+      .cnt_rd_req      (cnt_rd_req),
+      .cnt_rd_rule     (cnt_rd_rule),
+      .cnt_rd_ack      (cnt_rd_ack),
+      .cnt_rd_data     (cnt_rd_data),
+      .cnt_clr_req     (cnt_clr_req),
+      .cnt_clr_rule    (cnt_clr_rule),
+      .cnt_clr_all     (cnt_clr_all),
+      .cnt_clr_ack     (cnt_clr_ack),
+      .cnt_init_done   (cnt_init_done),
+      .hash_salt0      (hash_salt0),
+      .hash_salt1      (hash_salt1),
+      .default_action  (default_action),
+      .nopolicy_fwd    (nopolicy_fwd),
+      .collision_fwd   (collision_fwd),
+      .exc_fwd         (exc_fwd),
+      .timeouts        (timeouts),
+      .log_enable      (log_enable),
       .stat_inc_slot   (stat_slot),
       .stat_inc_ftab   (stat_ftab),
       .stat_inc_verdict(stat_verdict)
