@@ -326,8 +326,8 @@ machine. The status column of the table holds the outcome of that run.
      - data
      - constant
      - ``test-label``
-     - equivalent
-     - proved with ``eqy`` (``equiv/m17.eqy``)
+     - waived
+     - reset value never read (see below)
    * - m18
      - state
      - data
@@ -445,9 +445,13 @@ m17 changes the reset value of ``out_bank_reg`` in every label search
 level. The bank bit travels beside the valid bit, and every reader (the
 RAM enables, the read bank and the next level's bank register) takes it
 only with the valid bit set, which reset clears. ``eqy`` compares the
-flattened lane with its RAMs as black boxes and the bank nets unmatched,
-and proves every partition equivalent.
+flattened lane with its RAMs as black boxes and the bank nets unmatched.
+It proved every partition equivalent until the boundary compares were
+split into 32-bit chunks as the node leaves its RAM. Since then it leaves
+3 of 128 partitions (``node_next`` of levels 2 to 4) unproved, so the row
+is waived with that reason until ``equiv/m17.eqy`` is reworked, and
+``make mutants-prove`` fails.
 
 Row m25 left the table because its line is gone from the RTL, and m31
 was drawn in its place. The draw left ``ard_hash`` and ``ard_age``
-without a row. No row is waived.
+without a row. One row, m17, is waived.

@@ -88,7 +88,7 @@ run at seed 1. Nothing has been placed or routed; see the known issues.
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
 | `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 99.0 % of line points (596 of 602), 99.7 % of branch points (768 of 770), 95 of 95 cover points hit, no test failed |
-| `mutants` | every row killed, at most two waived | 29 of 30 rows killed, one proved equivalent, none waived (see the mutation document) |
+| `mutants` | every row killed, at most two waived | 29 of 30 rows killed, m17 waived (its equivalence proof no longer finishes, see the mutation document) |
 
 ## Build and test
 
