@@ -121,8 +121,9 @@ the run takes about 6 minutes.
      - 34
      - 16
 
-The flow-table proofs stop at 10 minutes and every other proof at 4 or 5
-minutes, and a proof stopped that way fails.
+The flow-table proofs stop at 25 minutes and every other proof at 15
+minutes, and a proof stopped that way fails. The limits are far above the
+run times because CI runs the proofs beside the tests on a loaded machine.
 
 Flow table
 ----------

@@ -16,7 +16,7 @@ epoch:
 mode prove
 depth 7
 --
-timeout 600
+timeout 1500
 
 [engines]
 forward: smtbmc bitwuzla

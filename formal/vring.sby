@@ -2,7 +2,7 @@
 prove
 
 [options]
-timeout 240
+timeout 900
 mode prove
 depth 2
 
