@@ -226,7 +226,7 @@ module ftab_formal #(
   logic [           31:0] hres_age;
   logic [`ARD_RULE_W-1:0] hres_rule;
   logic [           31:0] hres_timeout;
-  logic [`ARD_STAT_N-1:0] stat_pulse;
+  logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc;
 
   ard_ftab #(
       .BUCKETS(BUCKETS),
@@ -259,7 +259,7 @@ module ftab_formal #(
       .hres_age     (hres_age),
       .hres_rule    (hres_rule),
       .hres_timeout (hres_timeout),
-      .stat_pulse   (stat_pulse)
+      .stat_inc     (stat_inc)
   );
 
   // Entries are kept until something removes them

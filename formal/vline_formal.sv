@@ -38,7 +38,7 @@ module vline_formal (
   logic                   exit_last;
   logic [  `ARD_VD_W-1:0] exit_verdict;
   logic [ `ARD_SEQ_W-1:0] exit_seq;
-  logic [           23:0] exit_length;
+  logic [           31:0] exit_length;
   logic                   stat_rx;
   logic                   stat_fwd;
   logic                   stat_drop;
@@ -86,7 +86,7 @@ module vline_formal (
       .exit_valid(exit_valid),
       .exit_data (m_data),
       .exit_keep (m_keep),
-      .exit_last (m_last),
+      .exit_last (exit_last),
       .exit_user (m_user)
   );
 

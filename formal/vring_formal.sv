@@ -47,7 +47,7 @@ module vring_formal (
   logic                   exit_last;
   logic [  `ARD_VD_W-1:0] exit_verdict;
   logic [ `ARD_SEQ_W-1:0] exit_seq;
-  logic [           23:0] exit_length;
+  logic [           31:0] exit_length;
   logic                   stat_rx;
   logic                   stat_fwd;
   logic                   stat_drop;
