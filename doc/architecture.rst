@@ -381,10 +381,7 @@ RAM data and from both write-back images, with the upper 16 bits
 formed for both carries, because the RAM data arrive late through the
 row select of the macro tiles. A late select picks among
 finished compares rather than among operands, and three-operand sums
-are added in carry-save form. The window checks against the entry that
-the operation one ahead writes are made for each of its sides and
-scales and for a host write, so its relation and scale pick only the
-one-bit results. The write-back merge reads its own copies of the
+are added in carry-save form. The write-back merge reads its own copies of the
 written way and entry, because their fan-out over every way of the
 image would otherwise slow the copies that the loop reads.
 

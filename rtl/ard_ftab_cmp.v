@@ -30,14 +30,13 @@ module ard_ftab_cmp (
     input wire [31:0] ack_limit_stored,
     input wire [31:0] ack_limit_ahead,
 
-    // Values the operation one ahead may write, for its stored scale and the new one
+    // Values the operation one ahead may write
     input wire        ahead_same_side,
     input wire        ahead_host,
-    input wire        ahead_scale,
     input wire [31:0] ahead_end,
-    input wire [63:0] ahead_wins_min1,
-    input wire [63:0] ahead_end_limit,
-    input wire [63:0] ahead_ack_limit,
+    input wire [31:0] ahead_wins_min1,
+    input wire [31:0] ahead_end_limit,
+    input wire [31:0] ahead_ack_limit,
 
     // Time of this operation, and the register timeouts less it and less the next microsecond
     input wire [                    31:0] now,
@@ -67,57 +66,31 @@ module ard_ftab_cmp (
   localparam NT = `ARD_NUM_TIMEOUTS;
   localparam [31:0] MAXWIN_DEFAULT = 32'd66000;
 
-  // Versions of the entry fields. Version 0 is stored, versions 1 to 4 are written by a
-  // packet one ahead on this side or the other with either scale, and version 5 by a host.
-  // Every version is compared, so the relation to the operation ahead only picks a result.
-  localparam VERSIONS = 6;
-
-  reg [31:0] end_s[0:VERSIONS-1];
-  reg [31:0] maxend_s[0:VERSIONS-1];
-  reg [31:0] maxwin_s[0:VERSIONS-1];
-  reg [31:0] end_r[0:VERSIONS-1];
-  reg [31:0] maxwin_r[0:VERSIONS-1];
-  reg [31:0] finend_r[0:VERSIONS-1];
+  // Field values, stored and written ahead
+  reg [31:0] end_s[0:1];
+  reg [31:0] maxend_s[0:1];
+  reg [31:0] maxwin_s[0:1];
+  reg [31:0] end_r[0:1];
+  reg [31:0] maxwin_r[0:1];
+  reg [31:0] finend_r[0:1];
   reg [31:0] wins[0:1];
   reg [31:0] ack_limit[0:1];
-  reg [31:0] ahead_maxend_r[0:VERSIONS-1];
-
-  integer version;
-  integer scale;
-  reg     same_side;
 
   always @* begin
-    end_s[0]    = stored_end_s;
-    maxend_s[0] = stored_maxend_s;
-    maxwin_s[0] = stored_maxwin_s;
-    end_r[0]    = stored_end_r;
-    maxwin_r[0] = stored_maxwin_r;
-    finend_r[0] = stored_finend_r;
-    ahead_maxend_r[0] = 32'd0;
+    end_s[0]     = stored_end_s;
+    maxend_s[0]  = stored_maxend_s;
+    maxwin_s[0]  = stored_maxwin_s;
+    end_r[0]     = stored_end_r;
+    maxwin_r[0]  = stored_maxwin_r;
+    finend_r[0]  = stored_finend_r;
 
-    // Write its own side or the other for a packet
-    for (version = 1; version < VERSIONS - 1; version = version + 1) begin
-      same_side = version < 3;
-      scale = (version - 1) % 2;
-      end_s[version] = same_side ? ahead_end : 32'd0;
-      maxend_s[version] = same_side ? ahead_end_limit[32*scale+:32] :
-          ahead_ack_limit[32*scale+:32];
-      maxwin_s[version] = same_side ? ahead_wins_min1[32*scale+:32] : 32'd0;
-      end_r[version] = same_side ? 32'd0 : ahead_end;
-      maxwin_r[version] = same_side ? 32'd0 : ahead_wins_min1[32*scale+:32];
-      finend_r[version] = same_side ? 32'd0 : ahead_end;
-      ahead_maxend_r[version] = same_side ? ahead_ack_limit[32*scale+:32] :
-          ahead_end_limit[32*scale+:32];
-    end
-
-    // Write zeros for a host entry
-    end_s[VERSIONS-1]    = 32'd0;
-    maxend_s[VERSIONS-1] = 32'd0;
-    maxwin_s[VERSIONS-1] = 32'd0;
-    end_r[VERSIONS-1]    = 32'd0;
-    maxwin_r[VERSIONS-1] = 32'd0;
-    finend_r[VERSIONS-1] = 32'd0;
-    ahead_maxend_r[VERSIONS-1] = 32'd0;
+    // A host entry writes zeros, a packet writes its own side or the other
+    end_s[1]     = (ahead_host || !ahead_same_side) ? 32'd0 : ahead_end;
+    maxend_s[1]  = ahead_host ? 32'd0 : (ahead_same_side ? ahead_end_limit : ahead_ack_limit);
+    maxwin_s[1]  = (ahead_host || !ahead_same_side) ? 32'd0 : ahead_wins_min1;
+    end_r[1]     = (ahead_host || ahead_same_side) ? 32'd0 : ahead_end;
+    maxwin_r[1]  = (ahead_host || ahead_same_side) ? 32'd0 : ahead_wins_min1;
+    finend_r[1]  = (ahead_host || ahead_same_side) ? 32'd0 : ahead_end;
 
     wins[0]      = wins_stored;
     wins[1]      = wins_ahead;
@@ -125,22 +98,14 @@ module ard_ftab_cmp (
     ack_limit[1] = ack_limit_ahead;
   end
 
-  // Pick the version the operation one ahead writes
-  reg [VERSIONS-1:0] ahead_version;
-
-  always @* begin
-    ahead_version[0] = 1'b0;
-    ahead_version[1] = !ahead_host && ahead_same_side && !ahead_scale;
-    ahead_version[2] = !ahead_host && ahead_same_side && ahead_scale;
-    ahead_version[3] = !ahead_host && !ahead_same_side && !ahead_scale;
-    ahead_version[4] = !ahead_host && !ahead_same_side && ahead_scale;
-    ahead_version[5] = ahead_host;
-  end
-
   // Only the sign of each difference is read
   // verilator lint_off UNUSEDSIGNAL
   reg [31:0] diff;
   // verilator lint_on UNUSEDSIGNAL
+  reg [31:0] maxwin_used;
+
+  integer first;
+  integer second;
 
   // Take the sign of a + b - c in carry-save form, so that one carry chain remains
   function sum_negative;
@@ -160,26 +125,38 @@ module ard_ftab_cmp (
     end
   endfunction
 
-  function window_2;
-    input [31:0] packet_end;
-    input [31:0] end_s_used;
-    input [31:0] maxwin_r_used;
-    begin
-      window_2 = !sum_negative(packet_end, maxwin_r_used, end_s_used);
-    end
-  endfunction
+  // Signed 32-bit window checks in every version
+  always @* begin
+    for (first = 0; first < 2; first = first + 1) begin
+      diff = seq_no - maxend_s[first];
+      check_1[first] = diff[31] || seq_no == maxend_s[first];
 
-  function window_4;
-    input [31:0] packet_ack;
-    input [31:0] end_r_used;
-    input [31:0] maxwin_s_used;
-    reg [31:0] maxwin_or_default;
-    begin
-      maxwin_or_default = maxwin_s_used != 32'd0 ? maxwin_s_used : MAXWIN_DEFAULT;
-      window_4 = !sum_negative(packet_ack, maxwin_or_default, end_r_used);
-    end
-  endfunction
+      diff = ack_no - end_r[first];
+      check_3[first] = diff[31] || ack_no == end_r[first];
 
+      diff = seq_end - end_s[first];
+      end_grows[first] = !diff[31] && seq_end != end_s[first];
+
+      diff = ack_no - finend_r[first];
+      fin_acked[first] = !diff[31];
+
+      ack_is_s_end[first] = ack_no == end_s[first];
+      ack_is_r_end[first] = ack_no == end_r[first];
+
+      for (second = 0; second < 2; second = second + 1) begin
+        check_2[first*2+second] = !sum_negative(seq_end, maxwin_r[second], end_s[first]);
+
+        maxwin_used = maxwin_s[second] != 32'd0 ? maxwin_s[second] : MAXWIN_DEFAULT;
+        check_4[first*2+second] = !sum_negative(ack_no, maxwin_used, end_r[first]);
+
+        win_grows[first*2+second] = wins[first] > maxwin_s[second];
+
+      end
+    end
+  end
+
+  // Compare every source of the late limit operand, so that the side and the operation
+  // ahead only pick a result
   function grows;
     input [31:0] limit;
     input [31:0] stored;
@@ -192,81 +169,17 @@ module ard_ftab_cmp (
     end
   endfunction
 
-  // Signed 32-bit window checks in every version
-  reg [VERSIONS-1:0] check_1_of;
-  reg [VERSIONS-1:0] check_3_of;
-  reg [VERSIONS-1:0] end_grows_of;
-  reg [VERSIONS-1:0] fin_acked_of;
-  reg [VERSIONS-1:0] ack_is_s_end_of;
-  reg [VERSIONS-1:0] ack_is_r_end_of;
-  reg [VERSIONS-1:0] check_2_stored_first;
-  reg [VERSIONS-1:0] check_2_stored_second;
-  reg [VERSIONS-1:0] check_2_ahead_both;
-  reg [VERSIONS-1:0] check_4_stored_first;
-  reg [VERSIONS-1:0] check_4_stored_second;
-  reg [VERSIONS-1:0] check_4_ahead_both;
-  reg [VERSIONS-1:0] win_grows_of[0:1];
-  reg [VERSIONS-1:0] maxend_grows_of[0:1];
-
-  integer first;
-
   always @* begin
-    for (version = 0; version < VERSIONS; version = version + 1) begin
-      diff = seq_no - maxend_s[version];
-      check_1_of[version] = diff[31] || seq_no == maxend_s[version];
-
-      diff = ack_no - end_r[version];
-      check_3_of[version] = diff[31] || ack_no == end_r[version];
-
-      diff = seq_end - end_s[version];
-      end_grows_of[version] = !diff[31] && seq_end != end_s[version];
-
-      diff = ack_no - finend_r[version];
-      fin_acked_of[version] = !diff[31];
-
-      ack_is_s_end_of[version] = ack_no == end_s[version];
-      ack_is_r_end_of[version] = ack_no == end_r[version];
-
-      check_2_stored_first[version] = window_2(seq_end, end_s[0], maxwin_r[version]);
-      check_2_stored_second[version] = window_2(seq_end, end_s[version], maxwin_r[0]);
-      check_2_ahead_both[version] = window_2(seq_end, end_s[version], maxwin_r[version]);
-      check_4_stored_first[version] = window_4(ack_no, end_r[0], maxwin_s[version]);
-      check_4_stored_second[version] = window_4(ack_no, end_r[version], maxwin_s[0]);
-      check_4_ahead_both[version] = window_4(ack_no, end_r[version], maxwin_s[version]);
-
-      for (first = 0; first < 2; first = first + 1) begin
-        win_grows_of[first][version] = wins[first] > maxwin_s[version];
-        maxend_grows_of[first][version] = grows(ack_limit[first], ahead_maxend_r[version]);
-      end
-    end
-  end
-
-  // Pick the stored version and the one written ahead
-  always @* begin
-    check_1      = {|(check_1_of & ahead_version), check_1_of[0]};
-    check_3      = {|(check_3_of & ahead_version), check_3_of[0]};
-    end_grows    = {|(end_grows_of & ahead_version), end_grows_of[0]};
-    fin_acked    = {|(fin_acked_of & ahead_version), fin_acked_of[0]};
-    ack_is_s_end = {|(ack_is_s_end_of & ahead_version), ack_is_s_end_of[0]};
-    ack_is_r_end = {|(ack_is_r_end_of & ahead_version), ack_is_r_end_of[0]};
-    check_2 = {
-      |(check_2_ahead_both & ahead_version),
-      |(check_2_stored_second & ahead_version),
-      |(check_2_stored_first & ahead_version),
-      check_2_stored_first[0]
-    };
-    check_4 = {
-      |(check_4_ahead_both & ahead_version),
-      |(check_4_stored_second & ahead_version),
-      |(check_4_stored_first & ahead_version),
-      check_4_stored_first[0]
-    };
     for (first = 0; first < 2; first = first + 1) begin
-      win_grows[first*2] = win_grows_of[first][0];
-      win_grows[first*2+1] = |(win_grows_of[first] & ahead_version);
       maxend_grows[first*2] = side ? grows(ack_limit[first], stored_maxend_0) :
           grows(ack_limit[first], stored_maxend_1);
-      maxend_grows[first*2+1] = |(maxend_grows_of[first] & ahead_version);
+      if (ahead_host) begin
+        maxend_grows[first*2+1] = grows(ack_limit[first], 32'd0);
+      end else if (ahead_same_side) begin
+        maxend_grows[first*2+1] = grows(ack_limit[first], ahead_ack_limit);
+      end else begin
+        maxend_grows[first*2+1] = grows(ack_limit[first], ahead_end_limit);
+      end
     end
   end
 
