@@ -339,8 +339,8 @@ The whole design is synthesized at full size with the RAM macros
 (``make synth``) at the slow corner of ASAP7 against a 2,222 ps clock,
 and the flow table with its state function alone with its bucket RAMs as
 black boxes (``make syn-ftab``, 2,220 ps). Both use one set of synthesis
-options, listed under Synthesis in the Tool flow document. No placement
-or routing has been run.
+options, listed under Synthesis in the Tool flow document. The layout
+runs at reduced sizes and is described in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -352,25 +352,24 @@ or routing has been run.
      - Cells
      - Area
    * - ``make synth``
-     - +79.6 ps
-     - 0
-     - 0
-     - 1,428,382
+     - -200.2 ps
+     - -0.34 ns
+     - 7
+     - 1,427,495
      - 2.52 mm2, 3,330 macros
    * - ``make syn-ftab``
-     - -93.7 ps
-     - -6.96 ns
-     - 111
-     - 439,927
+     - -114.4 ps
+     - -1.30 ns
+     - 33
+     - 440,834
      - 0.069 mm2
 
-In ``make synth`` the worst path is a window check of the flow table's
-stage before the update loop (``wb_created`` to ``maxend_grows_u``), and
-128 endpoints lie within 200 ps. The stage that ages every way from the
-RAM data has no endpoint among the 400 worst paths, which reach +251 ps.
-Alone, the flow table misses in its update loop (``wb_scan`` to
-``wb_entry``) and in the window sums of the candidate (``ctx_f2`` to
-``scaled_end_reg``), as the known issues list.
+These are the figures of this revision. In ``make synth`` the worst
+paths are the flow table's window checks of the stage before the update
+loop (``rel_f4`` to ``check_1_u``) and the IPv6 extension-header walk of
+a parser (``p3_onehot_reg`` to ``l4_index_out``). The best run met the
+clock with +79.6 ps, and the margins move by some 100 ps between runs
+with unrelated changes, as the known issues describe.
 
 That synthesis builds an adder as a ripple chain unless its path is
 critical, so the pipeline is arranged for it. Every stage holds at most

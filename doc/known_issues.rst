@@ -13,55 +13,71 @@ Failing tests
 
 No test is known to fail.
 
-Flows not yet available
------------------------
-
-
 Bounded flow-table proofs
 -------------------------
 
-The flow-table proofs of ``make formal`` are bounded at 14 and 18 cycles
-from reset, and they narrow the TCP numbers and the timeouts to 4 bits
-(see the formal proofs document). Longer histories, such as an entry that
-is updated several times before it expires, and sequence wrap are left to
-simulation.
+The flow-table proofs of ``make formal`` run on one table of 2 buckets
+by 2 ways and are bounded: ``ftab_forward`` at depth 15 and ``ftab_keep``
+at depth 18 from reset. ``ftab_forward`` checks that the update stage
+sees the table as a sequential table would, for operations 1 to 6 cycles
+apart, the write-back distance included. An operation 7 cycles behind
+another reads the written RAM, and that case is covered only by the
+uniqueness check of ``ftab_keep``. No harness compares the results with
+a reference that applies the operations one at a time. The harness
+narrows TCP numbers and timeouts to 4 bits, so sequence wrap is left to
+simulation, and the choice of the emptiest candidate across tables is
+left to the unit testbench.
 
-Mutants outside CI
-------------------
+One counterexample was seen with a timeout register of 0 us, which the
+specification refuses (registers take 1,000 us and more): an ACK one
+microsecond after a create and a SYN+ACK in the same microsecond used a
+window scale of 0 instead of the stored 1. With every register held at
+2 us or more the proof found nothing through 13 cycles and did not
+decide 14 within 10 minutes, so the case is neither shown reachable nor
+ruled out.
 
-``make mutants`` runs every row of the table in CI, the flow-table and
-state rows included. The equivalence proof of m17 takes about 14
-minutes, so it runs only in ``make mutants-prove``, outside CI, and
-``make mutants`` accepts the row on its recorded status.
+Mutant m17
+----------
 
 The equivalence proof of mutant row m17 (``make mutants-prove``) fails
-since the label boundaries are compared in chunks as the node leaves its
-RAM. The fault itself is unchanged (the reset value of a level's bank
-bit, which is read only with its valid bit), but eqy no longer proves
-the new partitions of the RAM word (``node_next`` of levels 2 to 4) and
-reports 3 of 128 partitions unproved after about 5 minutes. With those
-nets grouped with the valid pipeline, the proof did not finish within
-11 minutes, and with them left unmatched not within 21 minutes (the
-proof before the change took about 14). The row is therefore an
-unproved survivor until its proof configuration is reworked.
+since the label boundaries are compared in 32-bit chunks as the node
+leaves its RAM. The fault (the reset value of a level's bank bit, which
+is read only with its valid bit) is unchanged, but eqy leaves 3 of 128
+partitions of the RAM word (``node_next`` of levels 2 to 4) unproved,
+and two reworked configurations did not finish within 11 and 21
+minutes. The row is waived with that reason, the only waiver of the
+table.
 
-Missed or unmeasured targets
-----------------------------
+Missed targets
+--------------
+
+``make synth`` misses the 2,222 ps clock at the slow corner on this
+revision by 200.2 ps, with a total negative slack of 337.8 ps over 7
+endpoints. Six lie in the flow table's window checks (from ``rel_f4`` in
+``ard_ftab_ctx`` to ``check_1_u`` in ``ard_ftab_fwd``), where the
+relation to the operation ahead selects the values that every compare
+reads, and one in the IPv6 extension-header walk of the port 0 parser
+(from ``p3_onehot_reg`` to ``l4_index_out`` in ``ard_parse_ext``,
+-2.2 ps), where two header steps and the index offset share one cycle.
+The best run met the clock with +79.6 ps, on the revision before the
+flow table's time-wrap fix (design review row RV-7). A later change that
+compared every version of the entry and let the relation pick only a
+result bit met it with +79.4 ps, but the proofs' front end could not
+read its netlist (multiple drivers of a constant), so it was taken back
+before this revision. Synthesis trades spare time for area and relaxes
+the whole clock once one path is out of reach, so these margins move by
+some 100 ps with unrelated changes of the RTL.
+
+``make syn-ftab``, which synthesizes the flow table alone with the same
+options at 2,220 ps, misses by 114.4 ps over 33 endpoints on this
+revision, in the candidate's window sums (from ``ctx_f2`` to
+``scaled_end_reg`` in ``ard_ftab_cand``). Its best run met with +22.3 ps,
+after the flow table was split.
 
 The collision target (fewer than 1 in 1,000 inserts falling back at 85 %
-occupancy) is measured in the model at full scale (``make
-model-placement``) and on the RTL by ``make tb-churn`` (100,000 inserts
-at 85 %). ``tb-churn`` runs outside ``make test`` because it takes about
-460,000 cycles.
-
-``make synth`` meets the 2,222 ps clock at the slow corner with +79.6 ps,
-but ``make syn-ftab``, which synthesizes the flow table alone with the
-same options at 2,220 ps, misses by 93.7 ps over 111 endpoints. They lie
-in the update loop (from ``wb_scan`` to ``wb_entry`` in ``ard_ftab``)
-and in the candidate's window sums (from ``ctx_f2`` to
-``scaled_end_reg`` in ``ard_ftab_cand``). Synthesis trades every spare
-picosecond for area, so margins of a few tens of picoseconds move
-between runs with unrelated changes of the RTL.
+occupancy) is met in the model at full scale (``make model-placement``)
+and on the RTL by ``make tb-churn`` (100,000 inserts at 85 %), which runs
+outside ``make test`` because it takes about 460,000 cycles.
 
 Layout at reduced size
 ----------------------
@@ -161,12 +177,21 @@ Checkers under random start values
 
 Reference model
    The model cannot predict which log records the log FIFO discards, so
-   statistics are compared only after traffic has drained. The time of
+   statistics are compared only after traffic has drained, LOG_DROP is
+   compared with the records that never came, and ``tb_overrun`` leaves
+   the LOG_OVERFLOW interrupt out of its interrupt compares. The time of
    INIT_DONE and of the first scanner step are settings of the model,
    and tests rely only on bounds for them.
 
+Time wrap
+   The microsecond time wraps every 2^32 us (about 71.6 minutes). The
+   flow-table fault at the wrap (design review row RV-7) was found by the
+   uniqueness proof and is fixed, but no simulation test runs the time
+   across its wrap.
+
 Synthesis margins
-   The units other than the flow table were synthesized by their
-   designers at the slow corner during development, outside any make
-   target, and those figures are not claimed here. The parser's
-   area-optimized build had only a few picoseconds of slack.
+   The flow table's window checks and update loop, and the IPv6
+   extension-header walk of the parsers, sit within a few tens of
+   picoseconds of the clock in ``make synth``. Synthesis trades spare time
+   for area, so these margins move by tens of picoseconds between runs
+   with unrelated changes of the RTL.

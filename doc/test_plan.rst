@@ -128,6 +128,15 @@ The results below are at seed 1.
 
 ``model-placement`` also runs in ``make test``.
 
+Mutants and proofs
+------------------
+
+``make mutants`` runs every row of the mutation table against its test
+on a copy of the RTL. It killed 29 of the 30 rows, and row m17 is waived
+because its equivalence proof no longer finishes (the mutation document
+gives the reason). ``make formal`` runs the eight proofs listed below,
+which all pass.
+
 Running coverage
 ----------------
 

@@ -72,23 +72,35 @@ what is missing or known to fail.
 ## Measured results
 
 The figures below are from the make targets named in the first column,
-run at seed 1. Nothing has been placed or routed; see the known issues.
+run at seed 1. Targets marked "outside CI" are run by hand.
 
 | Target (make) | Requirement | Result |
 |---|---|---|
-| `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes | met: 8,500 frames at line rate on both ports (64-byte, IMIX and random sizes), every output beat checked against the model at entry + 96, no overrun |
+| `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes, with host commands running | met: 8,500 frames at line rate on both ports (64-byte, IMIX and random sizes), then 6,000 frames per port with 64 host commands back to back, every output beat checked against the model at entry + 96, no overrun |
+| `tb-rate-full` (outside CI) | same, at least 50,000 packets per port | met: 52,000 frames per port in 503,461 cycles with 784 host commands (flow inserts, queries, deletes and flushes, counter reads and clears, shadow table writes, commits with and without ARD_REVALIDATE, overlay writes), every beat at entry + 96, no overrun, every verdict equal to the model's |
 | `test-tb_commit`, `test-tb_overlay` | every packet classified under one epoch, overlay live from the next slot | met on 3 commits and 24 overlay writes under line-rate traffic |
 | `test-review_idle` | idle entry removed no earlier than its timeout, no later than 60 us after | met: found at age 1,000 us, gone at 1,001 us (timeout 1,000 us) |
 | `test-tb_ageing` | same, packet and host entries | met: removed 995 to 1,605 cycles (2.2 to 3.6 us) after expiry |
-| `model-placement` | fewer than 1 in 1,000 inserts fall back at 85 % occupancy, random keys | met in the model at full scale: 1.76 in 10,000 over 1,000,000 churn inserts |
-| `test-review_placement` | same, on the RTL | 27,852 packet inserts to 85.0 % with no collision, then 800 host inserts at 85 % with no TABLE_FULL; too few inserts to test the target itself |
-| `synth` | whole design at 450 MHz (ASAP7 slow corner, full size, RAM macros) | met with the project's synthesis options: worst setup slack +79.6 ps, no failing endpoint, 1,428,382 cells and 3,330 macros |
-| `syn-ftab` | flow-table update loop closes at 450 MHz (ASAP7 slow corner) | missed alone: worst setup slack -93.7 ps over 111 endpoints, in the update loop and the candidate's window sums |
-| `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit and on `ard_top` |
+| `model-placement` | fewer than 1 in 1,000 inserts fall back at 85 % occupancy, random keys | met in the model: 1.76 in 10,000 over 1,000,000 churn inserts; the requirements' two tables of 4K buckets by 4 ways give 3,069 in 10,000 on the same keys |
+| `tb-churn` (outside CI) | same, on the RTL | met: 11 of 100,000 SYN inserts at 85 % fell back (1.10 in 10,000), the same count as the model's |
+| `synth` | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met on this revision: worst setup slack -200.2 ps, total -337.8 ps over 7 endpoints (flow-table window checks, one parser path, see the known issues); the best run met with +79.6 ps; 1,427,495 cells, 2.52 mm2 with 3,330 RAM macros |
+| `syn-ftab` | flow table alone at 450 MHz | not met on this revision: worst setup slack -114.4 ps over 33 endpoints (candidate window sums); the best run met with +22.3 ps |
+| `pnr` (outside CI) | layout with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met, reduced sizes (see the known issues): 0 DRC violations, 0 unrouted nets, setup +78.3 ps (WC) and +701.4 ps (BC), hold -590.9 ps (WC) and -341.4 ps (BC) with hold repair off, 591,466 cells, 41.6 % utilization |
+| `pnr-eqcheck` (outside CI) | routed netlist proved equal to its RTL | not met: no answer within the budget |
+| `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test, and leaves reset from X with every control output known | met on the synthesized and the routed netlist of the reduced sizes |
+| `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
 | `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
-| `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 99.0 % of line points (596 of 602), 99.7 % of branch points (768 of 770), 95 of 95 cover points hit, no test failed |
+| `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 99.0 % of line points (596 of 602), 99.7 % of branch points (768 of 770), 95 of 95 cover points hit |
+| `formal` | forwarding, key uniqueness, no loss, order and latency, epoch | 8 proofs pass: delay line, verdict ring, label and RFC epoch, flow-table epoch and both FIFOs unbounded, flow-table forwarding and uniqueness bounded at 15 and 18 cycles on one 2-bucket, 2-way table (see the formal proofs document) |
 | `mutants` | every row killed, at most two waived | 29 of 30 rows killed, m17 waived (its equivalence proof no longer finishes, see the mutation document) |
+
+The reduced sizes of `make pnr` are a flow table of 32 buckets by 2 ways,
+label levels 3 and 4 of 16 nodes, RFC tables of 16 entries, 16 overlay
+rules and 64 rule counters (`REDUCED_PARAMS` in the Makefile). Even so
+the reduced top holds about 477,000 cells, because the widths of the
+parsers, the hash, the flow-table pipeline and the label lines do not
+depend on the table sizes.
 
 ## Build and test
 
@@ -144,6 +156,7 @@ File lists give paths from the top of the repository. Lint waivers go in
 | `doc/design_review.rst` | Review findings and the tests that cover them |
 | `doc/ram_mapping.rst` | RAM wrappers, FIFO and macro mapping |
 | `doc/mutants.rst` | Mutation flow and its table of deliberate test bugs |
+| `doc/formal.rst` | Formal proofs, their harnesses and depths |
 | `doc/test_plan.rst` | Features and review rows, their tests and cover points |
 | `doc/known_issues.rst` | Known failures and missing features |
 
