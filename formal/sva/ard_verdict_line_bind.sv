@@ -12,6 +12,6 @@ bind ard_verdict_port ard_verdict_line_chk u_ard_verdict_line_chk (
     .exit_valid(exit_valid),
     .exit_data (m_axis_tdata),
     .exit_keep (m_axis_tkeep),
-    .exit_last (m_axis_tlast),
+    .exit_last (exit_last),
     .exit_user (m_axis_tuser)
 );
