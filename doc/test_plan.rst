@@ -201,7 +201,8 @@ Measured coverage
 -----------------
 
 The figures below were measured by ``make COVERAGE=1 test coverage`` at
-seed 1, with every one of the 46 tests passing.
+seed 1, as part of the CI command, with every test that gives data
+passing.
 
 .. list-table::
    :header-rows: 1
@@ -210,20 +211,21 @@ seed 1, with every one of the 46 tests passing.
    * - Measure
      - Result
    * - Line points
-     - 596 of 602 (99.0 %)
+     - 631 of 639 (98.7 %)
    * - Branch points
-     - 768 of 770 (99.7 %)
+     - 769 of 772 (99.6 %)
    * - Cover points of this plan
      - 95 of 95 hit
    * - Excluded points
      - The two case defaults and the constant functions listed in
        ``exclusions.txt``
    * - Time
-     - 57 minutes from empty builds and 18 minutes with the builds
-       reused, on 8 cores that other jobs loaded about three times over
+     - The whole CI command (lint, elab, test, coverage, formal and
+       mutants run side by side) took 13 minutes 40 seconds from empty
+       builds on 8 idle cores
 
-The six line points and two branch points not reached are listed at the
-end of ``report.txt``. They are not excluded, because a test could reach
+The eight line points and three branch points not reached are listed at
+the end of ``report.txt``. They are not excluded, because a test could reach
 each of them.
 
 What is counted

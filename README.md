@@ -91,7 +91,7 @@ run at seed 1. Targets marked "outside CI" are run by hand.
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
 | `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
-| `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 99.0 % of line points (596 of 602), 99.7 % of branch points (768 of 770), 95 of 95 cover points hit |
+| `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 98.7 % of line points (631 of 639), 99.6 % of branch points (769 of 772), 95 of 95 cover points hit |
 | `formal` | forwarding, key uniqueness, no loss, order and latency, epoch | 8 proofs pass: delay line, verdict ring, label and RFC epoch, flow-table epoch and both FIFOs unbounded, flow-table forwarding and uniqueness bounded at 15 and 18 cycles on one 2-bucket, 2-way table (see the formal proofs document) |
 | `mutants` | every row killed, at most two waived | 29 of 30 rows killed, m17 waived (its equivalence proof no longer finishes, see the mutation document) |
 
@@ -104,8 +104,8 @@ depend on the table sizes.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Verible, GNU make and Python 3 with
-scapy, and the synthesis and simulation tools listed in
+You need Verilator 5.052, slang, Verible, SymbiYosys with Yosys, Yices
+and Bitwuzla, GNU make and Python 3 with scapy, and the synthesis and simulation tools listed in
 [tools/README.rst](tools/README.rst).
 Run the checks of every landing with:
 
@@ -123,11 +123,10 @@ once. `make mutants` plants the one-line faults of the mutation table in
 copies of the RTL and checks that the tests catch them, with plain
 builds. Without `COVERAGE=1`, `make test` builds plain tests and `make
 coverage` runs the tests again with coverage builds.
-`make COVERAGE=1 test coverage` took 57 minutes from empty builds on an
-8-core machine that other jobs loaded about three times over, and the
-whole command has not been timed on an idle machine. `make formal` runs the
-SymbiYosys proofs described in [doc/formal.rst](doc/formal.rst). `make help` lists
-the other targets. Outputs go to `build/`, and `SEED=N` selects the
+`make formal` runs the SymbiYosys proofs described in
+[doc/formal.rst](doc/formal.rst). The whole command took 13 minutes 40
+seconds from empty builds on an idle 8-core machine, where make runs its
+goals side by side. `make help` lists the other targets. Outputs go to `build/`, and `SEED=N` selects the
 random seed of the tests (1 by default).
 
 `.ci/run` installs what the checks need and runs the same command.
