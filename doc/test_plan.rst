@@ -221,7 +221,7 @@ passing.
        ``exclusions.txt``
    * - Time
      - The whole CI command (lint, elab, test, coverage, formal and
-       mutants run side by side) took 13 minutes 40 seconds from empty
+       mutants run side by side) took 13 minutes 26 seconds from empty
        builds on 8 idle cores
 
 The eight line points and three branch points not reached are listed at

@@ -124,7 +124,7 @@ copies of the RTL and checks that the tests catch them, with plain
 builds. Without `COVERAGE=1`, `make test` builds plain tests and `make
 coverage` runs the tests again with coverage builds.
 `make formal` runs the SymbiYosys proofs described in
-[doc/formal.rst](doc/formal.rst). The whole command took 13 minutes 40
+[doc/formal.rst](doc/formal.rst). The whole command took 13 minutes 26
 seconds from empty builds on an idle 8-core machine, where make runs its
 goals side by side. `make help` lists the other targets. Outputs go to `build/`, and `SEED=N` selects the
 random seed of the tests (1 by default).
