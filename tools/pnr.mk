@@ -26,13 +26,13 @@ PNR_MACRO_LIBS = $(addprefix $(PNR_LIB_DIR)/,$(addsuffix .lib,$(PNR_MACRO_NAMES)
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-sim-smoke pnr-sim-reset
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-equiv pnr-sim-smoke pnr-sim-reset
 
 # Run both checks of the layout, and fail if either fails
 pnr: pnr-flow
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-report || status=1; \
-	$(MAKE) --no-print-directory pnr-eqcheck || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv || status=1; \
 	exit $$status
 
 # Synthesis of the reduced top with the options of make synth
@@ -74,17 +74,17 @@ PNR_EQ_DIR := $(PNR_BUILD)/eqcheck
 PNR_EQ_WALL ?= 1800
 PNR_EQ_THREADS ?= 2
 
-pnr-eqcheck:
-	@test -f $(PNR_ROUTED) || { echo "pnr-eqcheck: missing routed netlist $(PNR_ROUTED)"; exit 1; }
+pnr-equiv:
+	@test -f $(PNR_ROUTED) || { echo "pnr-equiv: missing routed netlist $(PNR_ROUTED)"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
-	@echo "pnr-eqcheck: writing the reference of reduced $(REDUCED_TOP)"
+	@echo "pnr-equiv: writing the reference of reduced $(REDUCED_TOP)"
 	$(GATESYN) ref --top $(REDUCED_TOP) $(addprefix -I ,$(INCLUDE_DIRS)) -D $(RAM_MACRO_DEFINE) \
 	  $(addprefix -G ,$(REDUCED_PARAMS)) $(addprefix --blackbox ,$(PNR_MACRO_NAMES)) \
 	  $(addprefix --lib ,$(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS)) \
 	  --findings $(PNR_EQ_DIR)/in/ref.found -o $(PNR_EQ_DIR)/in/ref.v \
 	  $(MACRO_MODEL_FILES) -f $(REDUCED_LIST) > $(PNR_EQ_DIR)/ref.log 2>&1 \
 	  || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
-	@test -d $(PNR_BUILD)/synth/stages || { echo "pnr-eqcheck: missing the synthesis stages"; exit 1; }
+	@test -d $(PNR_BUILD)/synth/stages || { echo "pnr-equiv: missing the synthesis stages"; exit 1; }
 	cp $(PNR_ROUTED) $(PNR_EQ_DIR)/in/final.v
 	cp -r $(PNR_BUILD)/synth/stages $(PNR_EQ_DIR)/in/stages
 	@{ echo "input_paths:"; \
@@ -105,11 +105,11 @@ pnr-eqcheck:
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; } > $(PNR_EQ_DIR)/job.yaml
-	@echo "pnr-eqcheck: proving the routed netlist equal to the RTL"
+	@echo "pnr-equiv: proving the routed netlist equal to the RTL"
 	@cd $(PNR_EQ_DIR) && status=0 && { $(EQCHECK) --config job.yaml > run.log 2>&1 || status=$$?; }; \
 	  tail -5 run.log; \
-	  if [ $$status -eq 0 ]; then echo "pnr-eqcheck: PASS, routed netlist equal to the RTL"; \
-	  else echo "pnr-eqcheck: FAIL, exit $$status (1 not equal, 2 no answer, 3 to 5 refused or not run)"; exit 1; fi
+	  if [ $$status -eq 0 ]; then echo "pnr-equiv: PASS, routed netlist equal to the RTL"; \
+	  else echo "pnr-equiv: FAIL, exit $$status (1 not equal, 2 no answer, 3 to 5 refused or not run)"; exit 1; fi
 
 # Netlist simulations in Poppy from X, with the kit's cell models
 PNR_SIM_NETLIST ?= $(PNR_NETLIST)
