@@ -111,7 +111,7 @@ help:
 	@echo "make formal     run every proof; make formal-NAME runs one"
 	@echo "make model-label-sizes  size the label search and a four-stage trie for the label sets"
 	@echo "make synth | pnr"
-	@echo "make pnr-eqcheck | pnr-sim-smoke | pnr-sim-reset  checks of the reduced layout and its netlists"
+	@echo "make pnr-equiv | pnr-sim-smoke | pnr-sim-reset  checks of the reduced layout and its netlists"
 	@echo "make clean"
 
 all: lint elab test

@@ -132,7 +132,7 @@ hold figures also cover register paths that the repair would pad.
 The layout holds 591,466 standard cells and 308 macros, 200,445 um2 of
 cells in a core of 481,310 um2 (41.6 % utilization).
 
-``make pnr-eqcheck`` on the second run's routed netlist ended without an
+``make pnr-equiv`` on the second run's routed netlist ended without an
 answer after its 30-minute budget (exit 2), because the job named no
 reset and no relation between the registers was found from an arbitrary
 start state. The job now names ``aresetn`` low for two cycles, and has

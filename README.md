@@ -86,7 +86,7 @@ run at seed 1. Targets marked "outside CI" are run by hand.
 | `synth` | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met on this revision: worst setup slack -200.2 ps, total -337.8 ps over 7 endpoints (flow-table window checks, one parser path, see the known issues); the best run met with +79.6 ps; 1,427,495 cells, 2.52 mm2 with 3,330 RAM macros |
 | `syn-ftab` | flow table alone at 450 MHz | not met on this revision: worst setup slack -114.4 ps over 33 endpoints (candidate window sums); the best run met with +22.3 ps |
 | `pnr` (outside CI) | layout with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met, reduced sizes (see the known issues): 0 DRC violations, 0 unrouted nets, setup +78.3 ps (WC) and +701.4 ps (BC), hold -590.9 ps (WC) and -341.4 ps (BC) with hold repair off, 591,466 cells, 41.6 % utilization |
-| `pnr-eqcheck` (outside CI) | routed netlist proved equal to its RTL | not met: no answer within the budget |
+| `pnr-equiv` (outside CI) | routed netlist proved equal to its RTL | not met: no answer within the budget |
 | `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test, and leaves reset from X with every control output known | met on the synthesized and the routed netlist of the reduced sizes |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
