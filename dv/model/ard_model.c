@@ -10,6 +10,7 @@
 
 #define HISTORY 16384
 #define HEAD_BYTES (2 * ARD_BEAT_BYTES)
+#define LOG_LEN_MAX 65535u
 #define CMD_DEPTH 8
 #define CPL_DEPTH 8
 #define CMD_WORDS RM_CMD_WORDS
@@ -599,7 +600,7 @@ int64_t ard_model_packet(ard_model *m, unsigned port, const uint8_t *data,
     unsigned occupied = 0;
     unsigned k;
 
-    if (port > 1 || beats == 0 || len > ARD_MAX_FRAME)
+    if (port > 1 || beats == 0)
         return -1;
     ps = &m->port[port];
     for (k = 1; k < beats; k++) {
@@ -729,7 +730,8 @@ void ard_model_log_build(const ard_pkt_result *r, const uint8_t *data,
     ard_bits_put(meta, 46, 4, r->reason);
     ard_bits_put(meta, 50, 1, r->fwd);
     ard_bits_put(meta, 51, 4, r->state);
-    ard_bits_put(meta, 55, 16, r->len);
+    ard_bits_put(meta, 55, 16,
+                 r->len < LOG_LEN_MAX ? r->len : LOG_LEN_MAX);
     ard_bits_put(meta, 71, 7, r->pseq);
     for (i = 0; i < ARD_BEAT_BYTES; i++)
         record->data[0][i] = (uint8_t)ard_bits_get(meta, 8 * i, 8);

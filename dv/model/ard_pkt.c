@@ -15,7 +15,7 @@ typedef struct walk {
 
 unsigned ard_beat_count(unsigned len)
 {
-    return (len + ARD_BEAT_BYTES - 1) / ARD_BEAT_BYTES;
+    return len / ARD_BEAT_BYTES + (len % ARD_BEAT_BYTES != 0);
 }
 
 void ard_beat_cycles(uint64_t previous, const unsigned *idle, unsigned beats,

@@ -2273,6 +2273,45 @@ static void test_backends(void)
     ard_model_free(reg_model);
 }
 
+static void test_log_length(void)
+{
+    static const unsigned lengths[] = {64, 65534, 65535, 65536, 16777216 + 37};
+    static const unsigned fields[] = {64, 65534, 65535, 65535, 65535};
+    uint8_t data[2 * ARD_BEAT_BYTES];
+    ard_pkt_result r;
+    ard_log_record record;
+
+    printf("  log record length\n");
+    memset(data, 0xa5, sizeof(data));
+    for (unsigned i = 0; i < sizeof(lengths) / sizeof(lengths[0]); i++) {
+        uint64_t field = 0;
+        uint64_t pseq = 0;
+
+        memset(&r, 0, sizeof(r));
+        r.len = lengths[i];
+        r.pseq = 93;
+        ard_model_log_build(&r, data, &record);
+
+        /* Gather the length and PSEQ fields of the metadata beat */
+        for (unsigned bit = 0; bit < 16; bit++) {
+            unsigned at = ARD_LOG_LEN_LSB + bit;
+
+            field |= (uint64_t)(record.data[0][at / 8] >> (at % 8) & 1) << bit;
+        }
+        for (unsigned bit = 0; bit < 7; bit++) {
+            unsigned at = ARD_LOG_PSEQ_LSB + bit;
+
+            pseq |= (uint64_t)(record.data[0][at / 8] >> (at % 8) & 1) << bit;
+        }
+        CHECK_EQ(field, fields[i], "logged frame length");
+        CHECK_EQ(pseq, 93, "PSEQ beside a saturated length");
+        CHECK_EQ(record.beats, lengths[i] > ARD_BEAT_BYTES ? 3 : 2,
+                 "record beats");
+    }
+    CHECK_EQ(ard_beat_count(0xffffffffu), 0x4000000u,
+             "beats of the longest length");
+}
+
 int main(int argc, char **argv)
 {
     const char *defines = argc > 1 ? argv[1] : "rtl/ard_defs.vh";
@@ -2287,6 +2326,7 @@ int main(int argc, char **argv)
     test_overlay_order();
     test_compiler();
     test_model();
+    test_log_length();
     test_model_rows();
     test_flow_ops();
     test_flow_replay();
