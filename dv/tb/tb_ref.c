@@ -1,6 +1,7 @@
 /* Reference model behind the testbench */
 
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "tb_ref.h"
@@ -59,7 +60,7 @@ int64_t tb_ref_time(void)
 
 void tb_ref_submit(tb_pkt *pkt)
 {
-    uint64_t cycles[ARD_MAX_FRAME / ARD_BEAT_BYTES];
+    uint64_t *cycles = malloc(pkt->beats * sizeof *cycles);
     ard_pkt_result result;
     int64_t index;
 
@@ -73,6 +74,7 @@ void tb_ref_submit(tb_pkt *pkt)
     }
     index = ard_model_packet(model, (unsigned)pkt->port, pkt->data, pkt->len,
                              cycles, pkt->mac_error, &result);
+    free(cycles);
     pkt->slot = result.overrun ? 0 : result.slot;
     if (index != (int64_t)pkt->index) {
         tb_fail("port %d packet %u: model took it as %lld", pkt->port,

@@ -136,7 +136,7 @@ static tb_pkt *tb_queue(int port_index, const uint8_t *data, unsigned len,
     tb_pkt *pkt;
     uint64_t link_from;
 
-    if (len == 0 || len > ARD_MAX_FRAME) {
+    if (len == 0 || len > TB_MAX_FRAME) {
         tb_fail("port %d: frame length %u not sent", port_index, len);
         return NULL;
     }
@@ -205,7 +205,7 @@ static int64_t tb_burst_start(int port)
 }
 
 tb_pkt *tb_send_unpaced(int port, const uint8_t *data, unsigned len,
-                        int64_t first_cycle)
+                        const unsigned *gaps, int64_t first_cycle)
 {
     int64_t start = tb_burst_start(port);
 
@@ -214,7 +214,13 @@ tb_pkt *tb_send_unpaced(int port, const uint8_t *data, unsigned len,
                 port, (long long)first_cycle, (long long)start);
         return NULL;
     }
-    return tb_queue(port, data, len, 0, NULL, first_cycle);
+    if (gaps != NULL && gaps[0] != 0) {
+        tb_fail("port %d: a frame due at cycle %lld has a gap before its "
+                "first beat",
+                port, (long long)first_cycle);
+        return NULL;
+    }
+    return tb_queue(port, data, len, 0, gaps, first_cycle);
 }
 
 tb_pkt *tb_send(int port, const uint8_t *data, unsigned len, int mac_error,

@@ -11,6 +11,10 @@
 #define TB_PORTS 2
 #define TB_LATENCY ARD_L
 
+/* Longest frame sent. A queued frame is held whole, with its beat
+ * schedule, until the next reset. */
+#define TB_MAX_FRAME (32u << 20)
+
 /* Link pacing of 100GbE at 450 MHz. A frame of B bytes holds the link
  * for B + 20 byte times, and one cycle carries 250/9 byte times */
 #define TB_LINK_UNITS_PER_CYCLE 250u
@@ -76,10 +80,11 @@ tb_pkt *tb_send_at(int port, const uint8_t *data, unsigned len,
                    int mac_error, int64_t first_cycle);
 
 /* Queue a frame whose first beat must be accepted at first_cycle, above
- * line rate if need be, one beat per cycle at most. Later frames sent at
- * line rate wait until the link has carried it. */
+ * line rate if need be, one beat per cycle at most. gaps, if not NULL,
+ * holds idle cycles before each beat, with gaps[0] zero. Later frames sent
+ * at line rate wait until the link has carried it. */
 tb_pkt *tb_send_unpaced(int port, const uint8_t *data, unsigned len,
-                        int64_t first_cycle);
+                        const unsigned *gaps, int64_t first_cycle);
 
 /* Queue a frame whose first beat follows the port's previous beat at once,
  * faster than the link allows, to fill the key FIFO */

@@ -89,7 +89,7 @@ static void log_drops_in_one_cycle(void)
 
         for (int port = 0; port < TB_PORTS; port++) {
             tb_send_unpaced(port, frames[port].data, frames[port].len,
-                            start + i);
+                            NULL, start + i);
         }
     }
     tb_info("log discards: burst of %u cycles with a frame on each port in "
