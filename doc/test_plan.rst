@@ -66,6 +66,16 @@ Tests
        them late. Each count must lie between the packets that left after
        the completion and those that left after the push, in whole packets,
        and later packets must add as in the model
+   * - ``bigframe``
+     - On each port a frame of just over 16 MiB to an allow rule and one
+       to a deny rule, amid ordinary frames on both ports, then frames of
+       65,534, 65,535 and 65,536 bytes. The long frames end in a partial
+       beat and have idle cycles inside. Both rules' packet and byte
+       counters must equal the model's while the long frames pass and
+       after them, and the model's must equal the lengths sent. Every
+       forwarded beat is checked at entry + L, and every dropped frame of
+       64 KiB or more must leave a log record, whose length saturates at
+       65,535
    * - ``review_*``
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
@@ -367,11 +377,11 @@ Features
      - ``cp_commit_flip_inflight``, ``cp_commit_behind_flush``,
        ``cp_commit_waits_reval``, ``cp_commit_waits_init``
    * - Per-rule counters
-     - ``slotvd``, ``ovlctl``, ``flows``, ``cntsweep``
+     - ``slotvd``, ``ovlctl``, ``flows``, ``cntsweep``, ``bigframe``
      - ``cp_cnt_read_update_pending``, ``cp_cnt_read_forwarded``,
        ``cp_cnt_update_forwarded``, ``cp_cnt_sweep_with_update``
    * - Drop log
-     - ``slotvd``, ``flood``, ``flows``
+     - ``slotvd``, ``flood``, ``flows``, ``bigframe``
      - ``cp_log_overflow``, ``cp_log_backpressure``,
        ``cp_top_log_with_traffic``
    * - Interrupts

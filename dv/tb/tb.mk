@@ -7,7 +7,7 @@ TB_BUILD ?= $(BUILD)/tb
 TB_GEN := $(TB_BUILD)/cases
 TB_SEED ?= $(SEED)
 TB_TESTS := smoke flows rules handshake rate commit overlay refuse flood \
-  ageing reset capacity overrun cntsweep
+  ageing reset capacity overrun cntsweep bigframe
 
 # Bound checkers of the units, with assertions on
 TB_SVA ?= $(wildcard rtl/sva/*_chk.sv) $(wildcard rtl/sva/*_bind.sv)
@@ -59,7 +59,7 @@ $(TB_SO): $(TB_SO_OBJ)
 
 # Traffic captures, written by the generators at build time
 TB_CASE_SCRIPTS := $(addprefix $(TB_CASE_DIR)/,flows.py handshake.py rate.py \
-  random_keys.py flood.py ageing.py overrun.py cntsweep.py)
+  random_keys.py flood.py ageing.py overrun.py cntsweep.py bigframe.py)
 TB_CASE_STAMPS := $(patsubst $(TB_CASE_DIR)/%.py,$(TB_GEN)/%.done,$(TB_CASE_SCRIPTS))
 
 $(TB_GEN)/%.done: $(TB_CASE_DIR)/%.py $(TB_CASE_DIR)/tbcase.py
