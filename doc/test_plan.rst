@@ -66,6 +66,15 @@ Tests
        them late. Each count must lie between the packets that left after
        the completion and those that left after the push, in whole packets,
        and later packets must add as in the model
+   * - ``reset_state``
+     - A reset with nothing in flight once flows, counters and statistics
+       hold state. A read and a beat come in cycle 1, every register
+       returns to its reset value, and after INIT_DONE the counters read
+       zero and the flow is gone. Then a reset while records wait behind
+       a low ``m_axis_log_tready``, a table fill runs and a commit and a
+       query wait behind it. A window write in cycle 1 must be taken at
+       once, no completion may appear, and only records of packets sent
+       after the reset may come out
    * - ``bigframe``
      - On each port a frame of just over 16 MiB to an allow rule and one
        to a deny rule, amid ordinary frames on both ports, then frames of
@@ -285,7 +294,8 @@ Features
      - Tests
      - Cover points
    * - Reset, ready from cycle 0, access in cycle 1, init sweeps
-     - ``smoke``, ``reset``, ``parse``, ``ovlctl``, ``ftab``
+     - ``smoke``, ``reset``, ``reset_state``, ``parse``, ``ovlctl``,
+       ``ftab``
      - ``cp_commit_waits_init``
    * - Fixed latency, unchanged forwarded beats
      - ``smoke``, ``flows``, ``rate``, ``slotvd``

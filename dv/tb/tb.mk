@@ -7,7 +7,7 @@ TB_BUILD ?= $(BUILD)/tb
 TB_GEN := $(TB_BUILD)/cases
 TB_SEED ?= $(SEED)
 TB_TESTS := smoke flows rules handshake rate commit overlay refuse flood \
-  ageing reset capacity overrun cntsweep bigframe
+  ageing reset reset_state capacity overrun cntsweep bigframe
 
 # Bound checkers of the units, with assertions on
 TB_SVA ?= $(wildcard rtl/sva/*_chk.sv) $(wildcard rtl/sva/*_bind.sv)

@@ -1,4 +1,4 @@
-/* Reset in mid-traffic, and a transfer and a beat in the first cycle */
+/* Resets alone, under traffic and with work pending */
 
 #include "tb_check.h"
 
@@ -104,6 +104,143 @@ TB_TEST(reset)
     tb_bus_plain(0);
     traffic(frames, frame_count, &next, tb_now() + 2000);
     tb_drain();
+    tb_check_stats();
+    tb_frames_free(frames, frame_count);
+}
+
+/* Push a command on the design alone. The reset that follows discards it
+ * on both sides. */
+static void push_raw(unsigned opcode)
+{
+    tb_reg_write(ARD_REG_CMD_DATA(12), 0);
+    tb_expect_u32("command push", tb_reg_write(ARD_REG_CMD_PUSH, opcode),
+                  TB_RESP_OKAY);
+}
+
+/* Find a UDP packet that created a flow entry, which no later packet
+ * can remove */
+static const tb_pkt *first_udp_insert(void)
+{
+    for (int port = 0; port < TB_PORTS; port++) {
+        for (const tb_pkt *pkt = tb_port_packets(port); pkt != NULL;
+             pkt = pkt->next) {
+            if (pkt->result.inserted && pkt->result.key.proto == 17) {
+                return pkt;
+            }
+        }
+    }
+    return NULL;
+}
+
+static void query_both(const char *what, const ard_flow_key *key,
+                       unsigned status)
+{
+    ard_flow_rsp rtl;
+    ard_flow_rsp mdl;
+
+    ard_flow_query(tb_rtl(), key, &rtl);
+    ard_flow_query(tb_mdl(), key, &mdl);
+    tb_expect_same_rsp(what, &rtl, &mdl, 1);
+    tb_expect_u32(what, mdl.status, status);
+}
+
+TB_TEST(reset_state)
+{
+    static const unsigned counted[] = {0, 1, 3, 4, 4095};
+    const unsigned counted_count = sizeof counted / sizeof counted[0];
+    ard_rule rules[MAX_RULES];
+    unsigned count;
+    tb_frame *frames;
+    unsigned frame_count;
+    unsigned next = 0;
+    const tb_pkt *created;
+    ard_flow_key key;
+    uint64_t packets = 0;
+    uint64_t bytes = 0;
+
+    tb_set_budget(200000);
+    count = tb_read_rules("rate.rules", rules, MAX_RULES);
+    frame_count = tb_pcap_load("rate64.pcap", &frames);
+    tb_wait_init_done();
+    tb_load_policy(rules, count, 0);
+
+    /* Give the flow table, the counters and the statistics some state */
+    traffic(frames, frame_count, &next, tb_now() + 3000);
+    tb_drain();
+    tb_check_counters(counted, counted_count);
+    ard_cnt_read(tb_rtl(), 1, &packets, &bytes);
+    created = first_udp_insert();
+    if (created == NULL || packets == 0) {
+        tb_fail("no flow created or no packet counted before the reset");
+        tb_frames_free(frames, frame_count);
+        return;
+    }
+    tb_flow_key(&created->result.key, &key);
+    query_both("flow before the reset", &key, ARD_CS_DONE);
+    tb_check_stats();
+    tb_write_both(ARD_REG_IRQ_ENABLE, ARD_IRQ_MASK);
+    tb_write_both(ARD_REG_TIMEOUT(8), 7000);
+    tb_write_both(ARD_REG_TBL_ADDR, 5);
+
+    /* Reset with nothing in flight, and a read and a beat in cycle 1 */
+    tb_info("reset alone, with no traffic and no command");
+    tb_reset(RESET_CYCLES);
+    tb_send_at(1, frames[0].data, frames[0].len, 0, 1);
+    tb_check_reg("STATUS", ARD_REG_STATUS, ~0u);
+    tb_expect_u32("first read accepted at cycle", (uint32_t)tb_last_accept(),
+                  1);
+    check_reset_values();
+    tb_wait_init_done();
+    tb_check_counters(counted, counted_count);
+    query_both("flow after the reset", &key, ARD_CS_NOT_FOUND);
+    traffic(frames, frame_count, &next, tb_now() + 1000);
+    tb_drain();
+    tb_check_stats();
+
+    /* Reset while records wait for the log, a table fill runs, and a
+     * commit and a query wait behind it */
+    tb_info("reset with the log held, a table fill and two commands pending");
+    tb_set_log_backpressure(100);
+    traffic(frames, frame_count, &next, tb_now() + 600);
+    tb_reg_write(ARD_REG_TBL_SEL, ARD_T_PH0_SPORT | ARD_TBL_SEL_BANK);
+    tb_reg_write(ARD_REG_TBL_ADDR, 0);
+    tb_reg_write(ARD_REG_TBL_COUNT, ARD_PH0_PORT_DEPTH);
+    tb_reg_write(ARD_REG_TBL_CMD, ARD_TBL_CMD_WRITE);
+    push_raw(ARD_CMD_COMMIT);
+    push_raw(ARD_CMD_FLOW_QUERY);
+    traffic(frames, frame_count, &next, tb_now() + 300);
+    {
+        uint32_t status = 0;
+        uint32_t busy = ARD_STATUS_TBL_BUSY | ARD_STATUS_COMMIT_PENDING;
+        uint32_t discarded = 0;
+
+        tb_reg_read(ARD_REG_STATUS, &status);
+        tb_expect_u32("STATUS busy bits before the reset", status & busy,
+                      busy);
+        tb_reg_read(ARD_REG_STAT(ARD_STAT_LOG_DROP), &discarded);
+        if (discarded == 0) {
+            tb_fail("no log record discarded, so the log stores were not "
+                    "full before the reset");
+        }
+    }
+    tb_reset(RESET_CYCLES);
+
+    /* Write the window in cycle 1, which would stall behind a fill that
+     * survived the reset */
+    tb_bus_plain(1);
+    tb_send_at(0, frames[1].data, frames[1].len, 0, 1);
+    tb_send_at(1, frames[2].data, frames[2].len, 0, 1);
+    tb_write_both(ARD_REG_TBL_SEL, ARD_T_PH0_DPORT | ARD_TBL_SEL_BANK);
+    tb_expect_u32("first write accepted at cycle",
+                  (uint32_t)tb_last_accept(), 1);
+    tb_bus_plain(0);
+    tb_check_reg("STATUS", ARD_REG_STATUS, ~ARD_STATUS_INIT_DONE);
+    tb_check_reg("CPL_COUNT", ARD_REG_CPL_COUNT, ~0u);
+    tb_set_log_backpressure(0);
+    traffic(frames, frame_count, &next, tb_now() + 2000);
+    tb_drain();
+    tb_wait_init_done();
+    tb_check_reg("CPL_COUNT", ARD_REG_CPL_COUNT, ~0u);
     tb_check_stats();
     tb_frames_free(frames, frame_count);
 }
