@@ -143,6 +143,7 @@ void ard_model_default_config(ard_model_config *config)
     config->init_done_cycle = ARD_NUM_RULES;
     config->scan_start_cycle = ARD_FT_BUCKETS;
     config->scan_writeback = ARD_FLOW_LAT;
+    config->start_us = 0;
 }
 
 static void free_state(ard_model *m)
@@ -238,14 +239,14 @@ uint64_t ard_model_time(const ard_model *m)
     return m->now;
 }
 
-static uint32_t micros(uint64_t cycle)
+static uint32_t micros(const ard_model *m, uint64_t cycle)
 {
-    return (uint32_t)(cycle / ARD_TICK_CYCLES);
+    return m->config.start_us + (uint32_t)(cycle / ARD_TICK_CYCLES);
 }
 
 uint32_t ard_model_now_us(const ard_model *m)
 {
-    return micros(m->now);
+    return micros(m, m->now);
 }
 
 uint32_t ard_model_stat(const ard_model *m, unsigned index)
@@ -278,7 +279,7 @@ static void slot_op(const ard_model *m, uint64_t slot, unsigned kind,
     op->epoch = m->epoch;
     op->fmark = m->fmark;
     op->frule = m->frule;
-    op->now_us = micros(slot);
+    op->now_us = micros(m, slot);
     op->cls.rule = ARD_RULE_NONE;
     op->policy_valid = m->policy_valid[m->epoch];
     op->policy_gen = m->policy_gen[m->epoch];
@@ -625,6 +626,7 @@ int64_t ard_model_packet(ard_model *m, unsigned port, const uint8_t *data,
     ard_parse(data, len, cycle, mac_error, r->pseq, &r->key);
     key_cycle = cycle[0] + ARD_D;
     r->key_cycle = key_cycle;
+    r->exit_us = micros(m, cycle[0] + ARD_L);
 
     /* Count keys waiting at the key cycle, then find the slot */
     for (k = 0; k < ps->recent_count; k++) {
@@ -707,7 +709,7 @@ void ard_model_log_build(const ard_pkt_result *r, const uint8_t *data,
                          ard_log_record *record)
 {
     uint32_t meta[ARD_WORDS(512)];
-    uint32_t time_us = micros(r->first_cycle + ARD_L);
+    uint32_t time_us = r->exit_us;
     unsigned i;
     unsigned k;
 
@@ -1460,7 +1462,7 @@ int ard_model_reg_read(ard_model *m, uint32_t addr, uint32_t *data)
         *data = m->irq_enable;
         return 0;
     case RM_TIME:
-        *data = micros(m->now);
+        *data = micros(m, m->now);
         return 0;
     case RM_SALT0:
         *data = m->salt0;

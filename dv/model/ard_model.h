@@ -40,6 +40,9 @@ typedef struct ard_model_config {
     /* Cycles from a scanner step to its write-back, which ends a flush
      * or revalidation sweep; default ARD_FLOW_LAT */
     unsigned scan_writeback;
+    /* Microsecond time at cycle 0. The block starts at 0; a test sets
+     * another value to reach the 32-bit wrap in a short run. Default 0 */
+    uint32_t start_us;
 } ard_model_config;
 
 /* Flow key as the host gives it, with the originator as source.
@@ -72,6 +75,7 @@ typedef struct ard_pkt_result {
     uint64_t first_cycle;     /* first beat accepted */
     uint64_t last_cycle;      /* last beat accepted */
     uint64_t key_cycle;       /* first_cycle + ARD_D */
+    uint32_t exit_us;         /* time at first_cycle + ARD_L, for the log */
     ard_key key;
     int mac_error;            /* tuser on the last beat */
     int overrun;              /* key FIFO full: not classified */

@@ -1819,6 +1819,79 @@ static void replay_op(void *user, uint64_t cycle, const ard_flow_op *op,
              res->reason, again.stat, res->stat);
 }
 
+/* Time across its 32-bit wrap: the start time, liveness and age */
+static void query_at(ard_model *m, ard_flow_op *op, uint32_t now,
+                     ard_flow_op_result *res)
+{
+    op->kind = ARD_OP_QUERY;
+    op->now_us = now;
+    CHECK_EQ(ard_model_flow_op(m, op, res), ARD_FLOW_OP_DONE, "query");
+}
+
+static void test_time_wrap(void)
+{
+    ard_model_config config;
+    ard_model *m;
+    ard_flow_op op;
+    ard_flow_op_result res;
+    uint32_t time = 0;
+    const uint32_t client = 0x0a000002u;
+    const uint32_t server = 0x0a000001u;
+
+    printf("  time wrap\n");
+
+    /* Start two microseconds before the wrap */
+    ard_model_default_config(&config);
+    config.start_us = 0xFFFFFFFEu;
+    m = ard_model_new(&config);
+    ard_model_advance(m, ARD_TICK_CYCLES - 1);
+    ard_model_reg_read(m, ARD_REG_TIME, &time);
+    CHECK_EQ(time, 0xFFFFFFFEu, "TIME at the start");
+    ard_model_advance(m, 2 * ARD_TICK_CYCLES - 1);
+    CHECK_EQ(ard_model_now_us(m), 0xFFFFFFFFu, "last microsecond");
+    ard_model_advance(m, 2 * ARD_TICK_CYCLES);
+    ard_model_reg_read(m, ARD_REG_TIME, &time);
+    CHECK_EQ(time, 0, "TIME after the wrap");
+    ard_model_free(m);
+
+    /* Shortest timeout: seen at 0xFFFFFFFF, live up to 999 */
+    m = ard_model_new(NULL);
+    ard_flow_op_init(&op);
+    op.policy_valid = 1;
+    op.now_us = 0xFFFFFFFFu;
+    op_host(&op, ARD_OP_INSERT, client, server, 40000, 8080, ARD_PROTO_UDP);
+    op.host_state = ARD_ST_UDP_NEW;
+    op.host_timeout_us = ARD_TIMEOUT_MIN_US;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "insert");
+    CHECK_EQ(res.status, ARD_CS_DONE, "insert before the wrap");
+    query_at(m, &op, 0, &res);
+    CHECK_EQ(res.status, ARD_CS_DONE, "live after the wrap");
+    CHECK_EQ(res.age_us, 1, "age across the wrap");
+    query_at(m, &op, ARD_TIMEOUT_MIN_US - 1, &res);
+    CHECK_EQ(res.status, ARD_CS_DONE, "live at its timeout");
+    CHECK_EQ(res.age_us, ARD_TIMEOUT_MIN_US, "age at the timeout");
+    query_at(m, &op, ARD_TIMEOUT_MIN_US, &res);
+    CHECK_EQ(res.status, ARD_CS_NOT_FOUND, "expired one microsecond later");
+    op.kind = ARD_OP_SCAN;
+    op.scan = res.candidate[0];
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "scan");
+    CHECK_EQ(res.removed, 1, "scanner removes it after the wrap");
+
+    /* Longest timeout, above 2^31: live across the wrap */
+    op_host(&op, ARD_OP_INSERT, client, server, 40001, 8080, ARD_PROTO_UDP);
+    op.now_us = 0xFFFFFFF0u;
+    op.host_timeout_us = ARD_TIMEOUT_MAX_US;
+    CHECK_EQ(ard_model_flow_op(m, &op, &res), ARD_FLOW_OP_DONE, "insert");
+    query_at(m, &op, 0x10, &res);
+    CHECK_EQ(res.status, ARD_CS_DONE, "long timeout live after the wrap");
+    CHECK_EQ(res.age_us, 0x20, "age of the long-timeout entry");
+    query_at(m, &op, 0xFFFFFFF0u + ARD_TIMEOUT_MAX_US, &res);
+    CHECK_EQ(res.status, ARD_CS_DONE, "live at the long timeout");
+    query_at(m, &op, 0xFFFFFFF1u + ARD_TIMEOUT_MAX_US, &res);
+    CHECK_EQ(res.status, ARD_CS_NOT_FOUND, "long timeout expired");
+    ard_model_free(m);
+}
+
 /* A TCP flow of the replay traffic and where its handshake stands */
 typedef struct replay_flow {
     uint32_t client_seq;
@@ -2290,6 +2363,7 @@ int main(int argc, char **argv)
     test_model_rows();
     test_flow_ops();
     test_flow_replay();
+    test_time_wrap();
     test_pcap(build);
     test_backends();
     printf("%u checks, %u failed\n", checks, failures);
