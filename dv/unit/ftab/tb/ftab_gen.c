@@ -35,12 +35,13 @@ void ftab_gen_default_cfg(ftab_cfg *cfg)
     cfg->exc_fwd = 0x0A5Au;
 }
 
-void ftab_gen_init(ftab_gen *g, uint64_t start, uint64_t seed,
-                   const ftab_cfg *cfg)
+void ftab_gen_init(ftab_gen *g, uint64_t start, uint32_t base_us,
+                   uint64_t seed, const ftab_cfg *cfg)
 {
     memset(g, 0, sizeof(*g));
     ard_rand_seed(&g->rand, seed);
     g->start = start;
+    g->base_us = base_us;
     g->cfg = *cfg;
     g->port_free[0] = start;
     g->port_free[1] = start;
@@ -232,9 +233,19 @@ void ftab_gen_config(ftab_gen *g, const ftab_cfg *cfg, uint64_t at)
     g->cfg = *cfg;
 }
 
-uint64_t ftab_gen_us_slot(uint32_t us, unsigned kind)
+uint32_t ftab_gen_now(const ftab_gen *g, uint64_t cycle)
 {
-    return ftab_slot_at((uint64_t)us * ARD_TICK_CYCLES, kind);
+    return ftab_time_at(g->base_us, cycle);
+}
+
+uint64_t ftab_gen_us_cycle(const ftab_gen *g, uint32_t us)
+{
+    return (uint64_t)(uint32_t)(us - g->base_us) * ARD_TICK_CYCLES;
+}
+
+uint64_t ftab_gen_us_slot(const ftab_gen *g, uint32_t us, unsigned kind)
+{
+    return ftab_slot_at(ftab_gen_us_cycle(g, us), kind);
 }
 
 static int cycle_before(const void *a, const void *b)

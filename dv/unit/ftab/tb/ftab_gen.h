@@ -50,6 +50,7 @@ enum {
 typedef struct ftab_gen {
     ard_rand rand;
     uint64_t start;
+    uint32_t base_us;
     ftab_cfg cfg;
 
     /* Slot bookkeeping */
@@ -71,8 +72,8 @@ typedef struct ftab_gen {
 /* Settings every sequence starts from */
 void ftab_gen_default_cfg(ftab_cfg *cfg);
 
-void ftab_gen_init(ftab_gen *g, uint64_t start, uint64_t seed,
-                   const ftab_cfg *cfg);
+void ftab_gen_init(ftab_gen *g, uint64_t start, uint32_t base_us,
+                   uint64_t seed, const ftab_cfg *cfg);
 
 /* Flows */
 int ftab_gen_flow(ftab_gen *g, const ard_flow_key *key);
@@ -111,8 +112,11 @@ uint64_t ftab_gen_commit(ftab_gen *g, int revalidate, uint64_t at);
 /* Change the unit settings at a cycle with no packet in flight */
 void ftab_gen_config(ftab_gen *g, const ftab_cfg *cfg, uint64_t at);
 
-/* First slot of a kind in a given microsecond */
-uint64_t ftab_gen_us_slot(uint32_t us, unsigned kind);
+/* Microsecond time of a cycle, the first cycle of a microsecond at or
+ * after the base, and the first slot of a kind in it */
+uint32_t ftab_gen_now(const ftab_gen *g, uint64_t cycle);
+uint64_t ftab_gen_us_cycle(const ftab_gen *g, uint32_t us);
+uint64_t ftab_gen_us_slot(const ftab_gen *g, uint32_t us, unsigned kind);
 
 /* Cycle at or after a given one in which the scanner visits a bucket
  * index, counting the host slots queued so far */

@@ -111,6 +111,7 @@ static struct {
     uint64_t start;
     uint64_t finish;
     uint64_t order;
+    uint32_t base_us;
 
     pkt_intent *pkts;
     unsigned pkt_count;
@@ -185,6 +186,11 @@ uint64_t ftab_slot_at(uint64_t cycle, unsigned kind)
     return cycle;
 }
 
+uint32_t ftab_time_at(uint32_t base_us, uint64_t cycle)
+{
+    return base_us + (uint32_t)(cycle / ARD_TICK_CYCLES);
+}
+
 unsigned ftab_ref_faults(void)
 {
     return ref.faults;
@@ -231,7 +237,8 @@ static void write_config(const ftab_cfg *cfg)
         fault("the model refused a setting (a timeout outside its range?)");
 }
 
-int ftab_ref_open(const ftab_cfg *cfg, uint64_t start, uint64_t seed)
+int ftab_ref_open(const ftab_cfg *cfg, uint64_t start, uint64_t seed,
+                  uint32_t base_us)
 {
     ard_model_config config;
 
@@ -239,6 +246,7 @@ int ftab_ref_open(const ftab_cfg *cfg, uint64_t start, uint64_t seed)
     ard_model_default_config(&config);
     config.init_done_cycle = start;
     config.scan_start_cycle = start;
+    config.start_us = base_us;
     ref.model = ard_model_new(&config);
     if (!ref.model) {
         fault("cannot create the model");
@@ -247,6 +255,7 @@ int ftab_ref_open(const ftab_cfg *cfg, uint64_t start, uint64_t seed)
     ard_rand_seed(&ref.rand, seed);
     ref.start = start;
     ref.finish = start;
+    ref.base_us = base_us;
     ref.frule = ARD_RULE_NONE;
     ref.cfg = *cfg;
     ref.scan_first = ftab_slot_at(start, ARD_SLOT_MAINT);
@@ -846,7 +855,7 @@ static void packet_op(const pkt_intent *p, ftab_op *op)
         return;
     }
     if (r.epoch != ref.epoch || r.fmark != ref.fmark ||
-        r.frule != ref.frule || r.now_us != (uint32_t)(p->slot / ARD_TICK_CYCLES))
+        r.frule != ref.frule || r.now_us != ftab_time_at(ref.base_us, p->slot))
         fault("stamps of slot %llu differ between the model and the bench",
               (unsigned long long)p->slot);
 
@@ -915,7 +924,7 @@ static void host_op_fill(const host_op *h, uint64_t cycle, ftab_op *op)
     op->epoch = ref.epoch;
     op->fmark = ref.fmark;
     op->frule = ref.frule;
-    op->now = (uint32_t)(cycle / ARD_TICK_CYCLES);
+    op->now = ftab_time_at(ref.base_us, cycle);
     random_cls(op);
     if (h->kind == FTAB_OP_FLUSH) {
         snprintf(text, sizeof(text),
@@ -997,7 +1006,7 @@ int ftab_ref_cycle(uint64_t cycle, ftab_op *op, ftab_inputs *inputs)
         op->epoch = ref.epoch;
         op->fmark = ref.fmark;
         op->frule = ref.frule;
-        op->now = (uint32_t)(cycle / ARD_TICK_CYCLES);
+        op->now = ftab_time_at(ref.base_us, cycle);
         op->scan = ref.scan_index;
         op->id = record(cycle, -1, NULL, ref.scan_index);
         ref.scan_index = (ref.scan_index + 1) % ARD_FT_BUCKETS;

@@ -90,8 +90,10 @@ typedef struct ftab_op {
     uint32_t hres_timeout;
 } ftab_op;
 
-/* Start a sequence whose first operation may take cycle start */
-int ftab_ref_open(const ftab_cfg *cfg, uint64_t start, uint64_t seed);
+/* Start a sequence whose first operation may take cycle start, with the
+ * microsecond time base_us at cycle 0 */
+int ftab_ref_open(const ftab_cfg *cfg, uint64_t start, uint64_t seed,
+                  uint32_t base_us);
 void ftab_ref_close(void);
 
 /* Print every packet and host operation as it is driven */
@@ -131,6 +133,10 @@ unsigned ftab_ref_faults(void);
 
 /* Slot helpers for sequences */
 uint64_t ftab_slot_at(uint64_t cycle, unsigned kind);
+
+/* Microsecond time of a cycle: the base plus floor(cycle / 450), modulo
+ * 2^32 */
+uint32_t ftab_time_at(uint32_t base_us, uint64_t cycle);
 
 /* Canonical key bits, side and bucket indices of a host key */
 unsigned ftab_ref_buckets(const ard_flow_key *key, uint32_t salt0,

@@ -213,8 +213,8 @@ static void seq_expiry(ftab_gen *g)
     ftab_gen_commit(g, 0, g->start + 3);
 
     /* Entries seen at t0, and udp[7] at t0 + 1 */
-    t0 = (uint32_t)(g->start / ARD_TICK_CYCLES) + 2;
-    c = ftab_gen_us_slot(t0, 0);
+    t0 = ftab_gen_now(g, g->start) + 2;
+    c = ftab_gen_us_slot(g, t0, 0);
     for (i = 0; i < 10; i++) {
         if (i != 7)
             c = ftab_gen_datagram(g, i & 1, c, udp[i], ORIG, 10, "create");
@@ -227,11 +227,11 @@ static void seq_expiry(ftab_gen *g)
     for (i = 0; i < 2; i++)
         ftab_gen_host(g, FTAB_OP_INSERT, host[i], NULL, ARD_ST_UDP_NEW, 1000,
                       77, c + 1, "insert with 1000 us");
-    c = ftab_gen_us_slot(t0 + 1, 0);
+    c = ftab_gen_us_slot(g, t0 + 1, 0);
     ftab_gen_datagram(g, 1, c, udp[7], ORIG, 10, "create");
 
     /* now - SEEN = timeout: every entry still live */
-    c = ftab_gen_us_slot(t0 + 1000, 0);
+    c = ftab_gen_us_slot(g, t0 + 1000, 0);
     c = ftab_gen_datagram(g, 0, c, udp[0], ORIG, 10, "hit at the timeout");
     c = ftab_gen_datagram(g, 1, c, udp[1], RESP, 10, "reply at the timeout");
     c = ftab_gen_tcp(g, 0, c, tcp[0], ORIG, ACK | PSH, AUTO, AUTO, 20,
@@ -244,7 +244,7 @@ static void seq_expiry(ftab_gen *g)
                   "query at the timeout");
 
     /* Hit in the last slot of a microsecond and the first of the next */
-    b = (uint64_t)(t0 + 1001) * ARD_TICK_CYCLES;
+    b = ftab_gen_us_cycle(g, t0 + 1001);
     ftab_gen_datagram(g, 1, b - 2, udp[3], RESP, 10,
                       "reply that refreshes SEEN at the timeout");
     ftab_gen_datagram(g, 0, b, udp[3], ORIG, 10,
@@ -267,7 +267,7 @@ static void seq_expiry(ftab_gen *g)
                   "query one microsecond past the timeout");
 
     /* A dropped packet does not refresh SEEN */
-    b = (uint64_t)(t0 + 1002) * ARD_TICK_CYCLES;
+    b = ftab_gen_us_cycle(g, t0 + 1002);
     ftab_gen_datagram(g, 1, b - 2, udp[7], RESP, 10,
                       "denied reply at the timeout");
     ftab_gen_datagram(g, 0, b, udp[7], ORIG, 10,
@@ -1119,8 +1119,8 @@ static void seq_scan(ftab_gen *g)
     ftab_gen_commit(g, 0, g->start + 3);
 
     /* Everything is seen at t0 */
-    t0 = (uint32_t)(g->start / ARD_TICK_CYCLES) + 2;
-    c = ftab_gen_us_slot(t0, 0);
+    t0 = ftab_gen_now(g, g->start) + 2;
+    c = ftab_gen_us_slot(g, t0, 0);
     for (i = 0; i < 12; i++)
         c = ftab_gen_datagram(g, i & 1, c, udp[i], ORIG, 10, "create") + 1;
     for (i = 0; i < 6; i++)
@@ -1188,7 +1188,7 @@ static void seq_scan(ftab_gen *g)
     /* After the timeout the scanner removes the expired entry next to a
      * SYN that takes its way */
     x = ftab_gen_scan_cycle(g, table0_bucket(g, pair[0]),
-                            (uint64_t)(t0 + 1001) * ARD_TICK_CYCLES + 300);
+                            ftab_gen_us_cycle(g, t0 + 1001) + 300);
     ftab_gen_tcp(g, 1, x - 1, pair[1], ORIG, SYN, AUTO, AUTO, 0,
                  "SYN just before the scanner removes an expired way");
     ftab_gen_tcp(g, 0, x + 1, pair[2], ORIG, SYN, AUTO, AUTO, 0,
@@ -1201,7 +1201,7 @@ static void seq_scan(ftab_gen *g)
                          AUTO, 0, "SYN+ACK") + 1;
 
     /* Let a sweep pass over everything that expired */
-    c = (uint64_t)(t0 + 1001 + 10) * ARD_TICK_CYCLES;
+    c = ftab_gen_us_cycle(g, t0 + 1001 + 10);
     ftab_gen_host(g, FTAB_OP_QUERY, udp[0], NULL, 0, 0, 0, c,
                   "query after the sweep");
     ftab_ref_finish(c + 100);
@@ -1514,18 +1514,18 @@ static void seq_after_reset(ftab_gen *g)
 }
 
 const ftab_seq ftab_sequences[] = {
-    {"basic", 0x62617369ull, NULL, seq_basic, 0},
-    {"random", 0x72616e64ull, NULL, seq_random, 0},
-    {"adjacent", 0x61646a61ull, NULL, seq_adjacent, 0},
-    {"bucket", 0x6275636bull, NULL, seq_bucket, 0},
-    {"wrap", 0x77726170ull, NULL, seq_wrap, 0},
-    {"host", 0x686f7374ull, NULL, seq_host, 0},
-    {"flush", 0x666c7573ull, NULL, seq_flush, 0},
-    {"expiry", 0x65787069ull, short_timeouts, seq_expiry, 0},
-    {"scan", 0x7363616eull, short_timeouts, seq_scan, 0},
-    {"reset", RESET_SEED, NULL, seq_reset, 25000},
-    {"after_reset", RESET_SEED, NULL, seq_after_reset, 0},
-    {"short", 0x73686f72ull, NULL, seq_short, 0},
+    {"basic", 0x62617369ull, NULL, seq_basic, 0, 0},
+    {"random", 0x72616e64ull, NULL, seq_random, 0, 0},
+    {"adjacent", 0x61646a61ull, NULL, seq_adjacent, 0, 0},
+    {"bucket", 0x6275636bull, NULL, seq_bucket, 0, 0},
+    {"wrap", 0x77726170ull, NULL, seq_wrap, 0, 0},
+    {"host", 0x686f7374ull, NULL, seq_host, 0, 0},
+    {"flush", 0x666c7573ull, NULL, seq_flush, 0, 0},
+    {"expiry", 0x65787069ull, short_timeouts, seq_expiry, 0, 0},
+    {"scan", 0x7363616eull, short_timeouts, seq_scan, 0, 0},
+    {"reset", RESET_SEED, NULL, seq_reset, 25000, 0},
+    {"after_reset", RESET_SEED, NULL, seq_after_reset, 0, 0},
+    {"short", 0x73686f72ull, NULL, seq_short, 0, 0},
 };
 
 const unsigned ftab_sequence_count =

@@ -15,6 +15,9 @@ typedef struct ftab_seq {
     /* Cycles after the first operation at which the bench resets the
      * unit in mid-traffic and drops the rest (0 for none) */
     uint64_t cut;
+    /* Microseconds from the first operation to the wrap of the time, or
+     * 0 to start from time 0 at reset as the block does */
+    uint32_t time_to_wrap;
 } ftab_seq;
 
 /* The sequences, in run order */

@@ -19,8 +19,10 @@ static void put_words(svBitVecVal *dst, const uint32_t *src, unsigned words)
         dst[i] = src[i];
 }
 
-/* Choose sequences from a comma-separated list, or "all"; returns the
- * number chosen, or -1 for an unknown name */
+/* Choose sequences from a comma-separated list, "all" for every sequence
+ * that starts at time 0, or "time_wrap" for those that start shortly
+ * before the time wraps; returns the number chosen, or -1 for an unknown
+ * name */
 int ftab_tb_select(const char *list)
 {
     char buffer[512];
@@ -28,9 +30,14 @@ int ftab_tb_select(const char *list)
     unsigned i;
 
     selected_count = 0;
-    if (!list || !*list || strcmp(list, "all") == 0) {
-        for (i = 0; i < ftab_sequence_count; i++)
-            selected[selected_count++] = (int)i;
+    if (!list || !*list || strcmp(list, "all") == 0 ||
+        strcmp(list, "time_wrap") == 0) {
+        int wrap = list && strcmp(list, "time_wrap") == 0;
+
+        for (i = 0; i < ftab_sequence_count; i++) {
+            if ((ftab_sequences[i].time_to_wrap != 0) == wrap)
+                selected[selected_count++] = (int)i;
+        }
         return (int)selected_count;
     }
     snprintf(buffer, sizeof(buffer), "%s", list);
@@ -58,12 +65,16 @@ const char *ftab_tb_name(int position)
 }
 
 /* Queue the stimulus of a sequence whose operations start at cycle
- * start; returns 0, or -1 when the bench could not set it up */
-int ftab_tb_begin(int position, int seed, long long start, int trace)
+ * start; returns 0, or -1 when the bench could not set it up. A
+ * time_to_wrap of 0 or more replaces the sequence's own. */
+int ftab_tb_begin(int position, int seed, long long start, int trace,
+                  int time_to_wrap)
 {
     static ftab_gen gen;
     ftab_cfg cfg;
     uint64_t mixed;
+    uint32_t wrap;
+    uint32_t base = 0;
 
     if (position < 0 || (unsigned)position >= selected_count)
         return -1;
@@ -72,8 +83,20 @@ int ftab_tb_begin(int position, int seed, long long start, int trace)
     ftab_gen_default_cfg(&cfg);
     if (running->configure)
         running->configure(&cfg);
-    ftab_gen_init(&gen, (uint64_t)start, mixed, &cfg);
-    if (ftab_ref_open(&cfg, (uint64_t)start, mixed))
+
+    /* Put the time 2^32 - wrap at the first operation */
+    wrap = time_to_wrap >= 0 ? (uint32_t)time_to_wrap : running->time_to_wrap;
+    if (wrap) {
+        base = 0u - wrap - (uint32_t)((uint64_t)start / ARD_TICK_CYCLES);
+        printf("  time 0x%08x at the first operation, wrapping to 0 in "
+               "cycle %llu\n",
+               (unsigned)ftab_time_at(base, (uint64_t)start),
+               (unsigned long long)((uint64_t)(uint32_t)(0u - base) *
+                                    ARD_TICK_CYCLES));
+        fflush(stdout);
+    }
+    ftab_gen_init(&gen, (uint64_t)start, base, mixed, &cfg);
+    if (ftab_ref_open(&cfg, (uint64_t)start, mixed, base))
         return -1;
     ftab_ref_trace(trace);
     running->build(&gen);

@@ -52,7 +52,8 @@ module tb_ftab;
     input int position,
     input int seed,
     input longint start,
-    input int trace
+    input int trace,
+    input int time_to_wrap
   );
   import "DPI-C" function int ftab_tb_cycle(
     input longint cycle,
@@ -449,7 +450,7 @@ module tb_ftab;
   // Outputs are checked and inputs changed at the falling edge in the
   // middle of each cycle. Cycle 0 starts at the first rising edge that
   // sees aresetn high.
-  task automatic run_sequence(int position, int seed, output int seq_errors);
+  task automatic run_sequence(int position, int seed, int time_to_wrap, output int seq_errors);
     string name;
     longint start;
     longint cut;
@@ -489,7 +490,7 @@ module tb_ftab;
     end while (init_done !== 1'b1);
     start = cycle + 1;
     $display("[%0d] sequence %s: init sweep done, operations from cycle %0d", cycle, name, start);
-    if (ftab_tb_begin(position, seed, start, $test$plusargs("trace")) != 0) begin
+    if (ftab_tb_begin(position, seed, start, $test$plusargs("trace"), time_to_wrap) != 0) begin
       $error("sequence %s: the bench could not set up its stimulus", name);
       seq_errors = 1;
       return;
@@ -584,9 +585,14 @@ module tb_ftab;
     int count;
     int failed;
     int seq_errors;
+    int time_to_wrap;
 
     if (!$value$plusargs("sequence=%s", list)) list = "all";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+
+    // Microseconds from the first operation to the time wrap, for every
+    // sequence in place of its own
+    if (!$value$plusargs("time_to_wrap=%d", time_to_wrap)) time_to_wrap = -1;
     count = ftab_tb_select(list);
     if (count <= 0) begin
       $error("no sequence matches '%s'", list);
@@ -594,7 +600,7 @@ module tb_ftab;
     end
     failed = 0;
     for (int position = 0; position < count; position++) begin
-      run_sequence(position, seed, seq_errors);
+      run_sequence(position, seed, time_to_wrap, seq_errors);
       if (seq_errors != 0) failed++;
     end
 
