@@ -274,6 +274,27 @@ uint64_t ftab_gen_scan_cycle(ftab_gen *g, unsigned index, uint64_t after)
     }
 }
 
+int ftab_gen_scan_index(ftab_gen *g, uint64_t cycle)
+{
+    uint64_t c = ftab_slot_at(g->start, ARD_SLOT_MAINT);
+    unsigned next = 0;
+    unsigned h = 0;
+
+    if (cycle % 3 != ARD_SLOT_MAINT || cycle < c)
+        return -1;
+    qsort(g->hosts, g->host_count, sizeof(g->hosts[0]), cycle_before);
+    for (; c <= cycle; c += 3) {
+        while (h < g->host_count && g->hosts[h] < c)
+            h++;
+        if (h < g->host_count && g->hosts[h] == c)
+            continue;
+        if (c == cycle)
+            return (int)next;
+        next = (next + 1) % ARD_FT_BUCKETS;
+    }
+    return -1;
+}
+
 /* Rules */
 
 void ftab_gen_rules_clear(ftab_gen *g)

@@ -122,6 +122,10 @@ uint64_t ftab_gen_us_slot(const ftab_gen *g, uint32_t us, unsigned kind);
  * index, counting the host slots queued so far */
 uint64_t ftab_gen_scan_cycle(ftab_gen *g, unsigned index, uint64_t after);
 
+/* Bucket index of the scanner step in a cycle, or -1 when the cycle
+ * carries no scanner step */
+int ftab_gen_scan_index(ftab_gen *g, uint64_t cycle);
+
 /* Rules: an exact rule for one direction of a flow, and a rule for a
  * whole protocol; each returns its rule id */
 unsigned ftab_gen_rule_exact(ftab_gen *g, int flow, unsigned from,

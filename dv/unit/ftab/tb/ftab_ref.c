@@ -196,6 +196,17 @@ unsigned ftab_ref_faults(void)
     return ref.faults;
 }
 
+void ftab_ref_bad_stimulus(const char *format, ...)
+{
+    char text[TEXT_LEN];
+    va_list args;
+
+    va_start(args, format);
+    vsnprintf(text, sizeof(text), format, args);
+    va_end(args);
+    fault("%s", text);
+}
+
 unsigned ftab_ref_buckets(const ard_flow_key *key, uint32_t salt0,
                           uint32_t salt1, unsigned *bucket)
 {

@@ -128,8 +128,11 @@ void ftab_ref_report(int id, const char *what, const char *expected,
  * number of differences */
 unsigned ftab_ref_stats(const uint32_t *counts);
 
-/* Bench faults found by the reference side (bad stimulus, model refusals) */
+/* Bench faults found by the reference side (bad stimulus, model refusals),
+ * and one found by a sequence */
 unsigned ftab_ref_faults(void);
+void ftab_ref_bad_stimulus(const char *format, ...)
+    __attribute__((format(printf, 1, 2)));
 
 /* Slot helpers for sequences */
 uint64_t ftab_slot_at(uint64_t cycle, unsigned kind);

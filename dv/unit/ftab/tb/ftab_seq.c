@@ -1513,6 +1513,436 @@ static void seq_after_reset(ftab_gen *g)
     ftab_ref_finish(m + 60);
 }
 
+/* The microsecond time across its wrap: a SYN+ACK in the last
+ * microsecond and the ACK in the first, entries that reach their timeout
+ * at the wrap or after it, long timeouts and scanner steps on both sides
+ * of the wrap. Cycle w is the first of microsecond 0. */
+
+#define EDGE_SHORT ARD_TIMEOUT_MIN_US
+#define EDGE_LONG 3000u
+#define EDGE_LAST_LIVE 999u
+#define EDGE_LEAD (EDGE_LONG - EDGE_LAST_LIVE + 4u)
+#define EDGE_PAIRS 12
+#define EDGE_HOST_RULE 70u
+
+static void edge_timeouts(ftab_cfg *cfg)
+{
+    cfg->timeouts[ARD_ST_SYN_SENT - 1] = EDGE_SHORT;
+    cfg->timeouts[ARD_ST_SYN_RECV - 1] = EDGE_SHORT;
+    cfg->timeouts[ARD_ST_UDP_NEW - 1] = EDGE_SHORT;
+    cfg->timeouts[ARD_ST_UDP_REPLIED - 1] = ARD_TIMEOUT_MAX_US;
+    cfg->timeouts[ARD_ST_ICMP_NEW - 1] = 0x80000000u;
+    cfg->timeouts[ARD_ST_ICMP_REPLIED - 1] = 0x7FFFFFFFu;
+}
+
+/* Fail the sequence when a case does not land where it must */
+static void edge_at(const ftab_gen *g, uint64_t want, uint64_t got,
+                    uint32_t us)
+{
+    if (got != want || ftab_gen_now(g, got) != us)
+        ftab_ref_bad_stimulus("time wrap case meant for cycle %llu at time "
+                              "0x%08x took cycle %llu at time 0x%08x",
+                              (unsigned long long)want, (unsigned)us,
+                              (unsigned long long)got,
+                              (unsigned)ftab_gen_now(g, got));
+}
+
+static uint64_t edge_host(ftab_gen *g, unsigned kind, int flow,
+                          unsigned state, uint32_t timeout, uint64_t at,
+                          uint32_t us, const char *note)
+{
+    uint64_t slot = ftab_gen_host(g, kind, flow, NULL, state, timeout,
+                                  EDGE_HOST_RULE, at, note);
+
+    edge_at(g, ftab_slot_at(at, ARD_SLOT_MAINT), slot, us);
+    return slot;
+}
+
+static void edge_datagram(ftab_gen *g, uint64_t c, int flow, unsigned from,
+                          const char *note)
+{
+    edge_at(g, c,
+            ftab_gen_datagram(g, (unsigned)(c % 3), c, flow, from, 10, note),
+            ftab_gen_now(g, c));
+}
+
+static void edge_tcp(ftab_gen *g, uint64_t c, int flow, unsigned from,
+                     unsigned flags, const char *note)
+{
+    edge_at(g, c,
+            ftab_gen_tcp(g, (unsigned)(c % 3), c, flow, from, flags, AUTO,
+                         AUTO, 0, note),
+            ftab_gen_now(g, c));
+}
+
+/* Find a UDP key whose table-0 bucket is the given one */
+static int edge_flow_in(ftab_gen *g, unsigned bucket)
+{
+    ard_flow_key key;
+    unsigned buckets[ARD_FT_TABLES];
+    unsigned tries;
+
+    for (tries = 0; tries < 200000; tries++) {
+        ftab_keys_random(0, ARD_PROTO_UDP, &g->rand, &key);
+        ftab_ref_buckets(&key, g->cfg.salt0, g->cfg.salt1, buckets);
+        if (buckets[0] == bucket)
+            return ftab_gen_flow(g, &key);
+    }
+    ftab_ref_bad_stimulus("no key found for bucket %u", bucket);
+    return ftab_gen_flow(g, &key);
+}
+
+/* Find the first scanner step at or after a cycle, and a flow in the
+ * bucket it visits */
+static uint64_t edge_scan(ftab_gen *g, uint64_t after, int *flow)
+{
+    uint64_t x = ftab_slot_at(after, ARD_SLOT_MAINT);
+
+    while (ftab_gen_scan_index(g, x) < 0)
+        x += 3;
+    *flow = edge_flow_in(g, (unsigned)ftab_gen_scan_index(g, x));
+    return x;
+}
+
+/* What the two operations of a pair across the wrap do */
+enum {
+    PAIR_HANDSHAKE,  /* SYN+ACK, then the originator's ACK */
+    PAIR_REFRESH,    /* reply at the timeout, then a datagram */
+    PAIR_AT_TIMEOUT, /* SYN+ACK at the timeout of SYN_SENT, then the ACK */
+    PAIR_FIRST,      /* first datagram, then the reply */
+    PAIR_HOST        /* host insert, then data */
+};
+
+static void seq_time_edges(ftab_gen *g)
+{
+    /* Pairs across the wrap: the first operation in the last
+     * microsecond, the second in the first, as cycle offsets from w. The
+     * host insert at w - 1 is queued with the other host commands. */
+    static const struct {
+        int first;
+        int second;
+        unsigned role;
+    } pairs[EDGE_PAIRS] = {
+        {-2, 0, PAIR_HANDSHAKE},   {-3, 1, PAIR_REFRESH},
+        {-5, 4, PAIR_AT_TIMEOUT},  {-6, 6, PAIR_HANDSHAKE},
+        {-8, 7, PAIR_REFRESH},     {-9, 9, PAIR_FIRST},
+        {-11, 10, PAIR_HANDSHAKE}, {-12, 12, PAIR_HANDSHAKE},
+        {-14, 13, PAIR_FIRST},     {-15, 15, PAIR_HANDSHAKE},
+        {-17, 16, PAIR_HANDSHAKE}, {-1, 3, PAIR_HOST}};
+    int rv[EDGE_PAIRS];
+    int refresh[EDGE_PAIRS];
+    int first[EDGE_PAIRS];
+    int at_edge;
+    int edge_live[2];
+    int edge_dead[2];
+    int late[5];
+    int exact[4];
+    int lasting[4];
+    int shortly[2];
+    int late_host[2];
+    int host_tcp;
+    int echo;
+    int scan_kept;
+    int scan_removed;
+    int scan_young;
+    uint64_t w;
+    uint64_t c;
+    uint64_t m;
+    uint64_t x[3];
+    unsigned i;
+    static const uint32_t lasting_timeouts[4] = {
+        ARD_TIMEOUT_MAX_US, 0x80000001u, 0x80000000u, 0x7FFFFFFFu};
+
+    /* Make the flows and their rules. The scanner cases take their keys
+     * later and fall under the UDP rule at the end. */
+    for (i = 0; i < EDGE_PAIRS; i++) {
+        rv[i] = refresh[i] = first[i] = -1;
+        if (pairs[i].role == PAIR_HANDSHAKE) {
+            rv[i] = new_flow(g, i & 1, ARD_PROTO_TCP);
+            flow_rules(g, rv[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+        } else if (pairs[i].role == PAIR_REFRESH) {
+            refresh[i] = new_flow(g, 0, ARD_PROTO_UDP);
+            flow_rules(g, refresh[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+        } else if (pairs[i].role == PAIR_FIRST) {
+            first[i] = new_flow(g, 1, ARD_PROTO_UDP);
+            flow_rules(g, first[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+        }
+    }
+    for (i = 0; i < 2; i++) {
+        edge_live[i] = new_flow(g, i, ARD_PROTO_UDP);
+        edge_dead[i] = new_flow(g, i, ARD_PROTO_UDP);
+        flow_rules(g, edge_live[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+        flow_rules(g, edge_dead[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    }
+    for (i = 0; i < 5; i++) {
+        late[i] = new_flow(g, i & 1, ARD_PROTO_UDP);
+        flow_rules(g, late[i], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    }
+    for (i = 0; i < 4; i++) {
+        exact[i] = new_flow(g, i & 1, ARD_PROTO_UDP);
+        lasting[i] = new_flow(g, i & 1, ARD_PROTO_UDP);
+        flow_rules(g, exact[i], ARD_ACT_CHECK, ARD_ACT_CHECK);
+        flow_rules(g, lasting[i], ARD_ACT_CHECK, ARD_ACT_CHECK);
+    }
+    for (i = 0; i < 2; i++) {
+        shortly[i] = new_flow(g, 0, ARD_PROTO_UDP);
+        late_host[i] = new_flow(g, 1, ARD_PROTO_UDP);
+        flow_rules(g, shortly[i], ARD_ACT_CHECK, ARD_ACT_CHECK);
+        flow_rules(g, late_host[i], ARD_ACT_CHECK, ARD_ACT_CHECK);
+    }
+    host_tcp = new_flow(g, 0, ARD_PROTO_TCP);
+    flow_rules(g, host_tcp, ARD_ACT_CHECK, ARD_ACT_CHECK);
+    at_edge = new_flow(g, 0, ARD_PROTO_TCP);
+    flow_rules(g, at_edge, ARD_ACT_CREATE, ARD_ACT_CHECK);
+    echo = new_flow(g, 0, ARD_PROTO_ICMP);
+    flow_rules(g, echo, ARD_ACT_CREATE, ARD_ACT_CHECK);
+    ftab_gen_rule_proto(g, ARD_PROTO_UDP, ARD_ACT_CREATE);
+    ftab_gen_commit(g, 0, g->start + 3);
+    w = ftab_gen_us_cycle(g, 0);
+
+    /* Queue the host commands first and in time order, because each one
+     * moves the scanner steps after it */
+    m = ftab_gen_us_cycle(g, EDGE_LAST_LIVE - EDGE_LONG);
+    for (i = 0; i < 4; i++)
+        m = edge_host(g, FTAB_OP_INSERT, exact[i], ARD_ST_UDP_NEW,
+                      EDGE_LONG, m, EDGE_LAST_LIVE - EDGE_LONG,
+                      "insert, expires at its timeout after the wrap") +
+            FTAB_HOST_SPACING;
+    for (i = 0; i < 4; i++)
+        ftab_gen_host(g, FTAB_OP_INSERT, lasting[i], NULL, ARD_ST_UDP_NEW,
+                      lasting_timeouts[i], EDGE_HOST_RULE, m,
+                      "insert with a long timeout");
+    m = ftab_gen_us_cycle(g, 0u - EDGE_SHORT - 1);
+    for (i = 0; i < 2; i++)
+        m = edge_host(g, FTAB_OP_INSERT, shortly[i], ARD_ST_UDP_NEW,
+                      EDGE_SHORT, m, 0u - EDGE_SHORT - 1,
+                      "insert, expires at the wrap") + FTAB_HOST_SPACING;
+    m = ftab_gen_us_cycle(g, 0u - 1);
+    for (i = 0; i < 2; i++)
+        m = edge_host(g, FTAB_OP_INSERT, late_host[i], ARD_ST_UDP_NEW,
+                      EDGE_SHORT, m, 0u - 1,
+                      "insert in the last microsecond") + FTAB_HOST_SPACING;
+    edge_host(g, FTAB_OP_QUERY, shortly[1], 0, 0, w - 49, 0u - 1,
+              "query at its timeout in the last microsecond");
+    edge_host(g, FTAB_OP_INSERT, host_tcp, ARD_ST_ESTABLISHED, EDGE_SHORT,
+              w - 1, 0u - 1, "insert in the last slot before the wrap");
+    edge_host(g, FTAB_OP_QUERY, shortly[0], 0, 0, w + 47, 0,
+              "query one microsecond past its timeout, after the wrap");
+    m = w + 95;
+    for (i = 0; i < 4; i++)
+        m = edge_host(g, FTAB_OP_QUERY, lasting[i], 0, 0, m, 0,
+                      "query of a long timeout after the wrap") +
+            FTAB_HOST_SPACING;
+
+    /* Pick one scanner step in the last microsecond, at the timeout of
+     * the entry it visits, and two after the wrap */
+    x[0] = edge_scan(g, w - 150, &scan_kept);
+    x[1] = edge_scan(g, w + 320, &scan_removed);
+    x[2] = edge_scan(g, x[1] + 1, &scan_young);
+
+    /* Query at the timeouts after the wrap */
+    m = ftab_gen_us_cycle(g, EDGE_LAST_LIVE);
+    edge_host(g, FTAB_OP_QUERY, late_host[0], 0, 0, m, EDGE_LAST_LIVE,
+              "query at the timeout after the wrap");
+    edge_host(g, FTAB_OP_QUERY, exact[0], 0, 0, m + 48, EDGE_LAST_LIVE,
+              "query at the long timeout after the wrap");
+    m = ftab_gen_us_cycle(g, EDGE_LAST_LIVE + 1);
+    edge_host(g, FTAB_OP_QUERY, late_host[1], 0, 0, m, EDGE_LAST_LIVE + 1,
+              "query one microsecond past the timeout");
+    edge_host(g, FTAB_OP_QUERY, exact[1], 0, 0, m + 48, EDGE_LAST_LIVE + 1,
+              "query one microsecond past the long timeout");
+    m = ftab_gen_us_cycle(g, EDGE_LAST_LIVE + 12);
+    for (i = 0; i < 4; i++)
+        m = ftab_gen_host(g, FTAB_OP_QUERY, lasting[i], NULL, 0, 0, 0, m,
+                          "query of a long timeout after the sweeps") + 1;
+    for (i = 0; i < 2; i++)
+        m = ftab_gen_host(g, FTAB_OP_QUERY, shortly[i], NULL, 0, 0, 0, m,
+                          "query after the sweeps") + 1;
+
+    /* Create entries that reach their timeout at the wrap */
+    c = ftab_gen_us_cycle(g, 0u - EDGE_SHORT - 1);
+    for (i = 0; i < EDGE_PAIRS; i++) {
+        if (refresh[i] >= 0) {
+            edge_datagram(g, c, refresh[i], ORIG, "create");
+            c += 3;
+        }
+    }
+    for (i = 0; i < 2; i++) {
+        edge_datagram(g, c, edge_live[i], ORIG, "create");
+        edge_datagram(g, c + 1, edge_dead[i], ORIG, "create");
+        c += 3;
+    }
+    edge_tcp(g, c, at_edge, ORIG, SYN, "SYN, answered at its timeout");
+    edge_datagram(g, c + 1, echo, ORIG, "echo request, timeout 2^31");
+    edge_datagram(g, c + 3, scan_kept, ORIG, "create, scanned at its timeout");
+    edge_datagram(g, c + 4, scan_removed, ORIG,
+                  "create, scanned past its timeout");
+
+    /* Open the handshakes three microseconds before the wrap */
+    c = ftab_gen_us_cycle(g, 0u - 3);
+    for (i = 0; i < EDGE_PAIRS; i++) {
+        if (rv[i] >= 0 && pairs[i].role == PAIR_HANDSHAKE) {
+            edge_tcp(g, c, rv[i], ORIG, SYN, "SYN");
+            c += 3;
+        }
+    }
+
+    /* Create entries early in the last two microseconds */
+    c = ftab_gen_us_cycle(g, 0u - 2) + 30;
+    edge_datagram(g, c, late[3], ORIG, "create two microseconds before");
+    edge_datagram(g, c + 1, late[4], ORIG, "create two microseconds before");
+    c = ftab_gen_us_cycle(g, 0u - 1) + 30;
+    for (i = 0; i < 3; i++)
+        edge_datagram(g, c + 3 * i, late[i], ORIG,
+                      "create in the last microsecond");
+    edge_datagram(g, c + 10, scan_young, ORIG,
+                  "create in the last microsecond, scanned after the wrap");
+
+    /* Check that the scanner keeps an entry at its timeout */
+    edge_datagram(g, x[0] + 1, scan_kept, RESP,
+                  "reply after the scanner step at the timeout");
+
+    /* Reply on entries at their timeout in the last microsecond */
+    edge_datagram(g, w - 21, edge_live[0], RESP,
+                  "reply at the timeout, last microsecond");
+    edge_datagram(g, w - 20, edge_live[1], RESP,
+                  "reply at the timeout, last microsecond");
+
+    /* Send the pairs in time order */
+    {
+        /* Sort the offsets from w */
+        int order[2 * EDGE_PAIRS];
+        unsigned count = 0;
+        unsigned a;
+        unsigned b;
+
+        for (i = 0; i < EDGE_PAIRS; i++) {
+            order[count++] = pairs[i].first;
+            order[count++] = pairs[i].second;
+        }
+        for (a = 1; a < count; a++) {
+            for (b = a; b > 0 && order[b - 1] > order[b]; b--) {
+                int t = order[b];
+
+                order[b] = order[b - 1];
+                order[b - 1] = t;
+            }
+        }
+        for (a = 0; a < count; a++) {
+            uint64_t at = w + (uint64_t)(int64_t)order[a];
+
+            for (i = 0; i < EDGE_PAIRS; i++) {
+                int is_first = pairs[i].first == order[a];
+
+                if (!is_first && pairs[i].second != order[a])
+                    continue;
+                switch (pairs[i].role) {
+                case PAIR_HANDSHAKE:
+                    if (is_first)
+                        edge_tcp(g, at, rv[i], RESP, SYN | ACK,
+                                 "SYN+ACK in the last microsecond");
+                    else
+                        edge_tcp(g, at, rv[i], ORIG, ACK,
+                                 "ACK in the first microsecond, must hit");
+                    break;
+                case PAIR_REFRESH:
+                    if (is_first)
+                        edge_datagram(g, at, refresh[i], RESP,
+                                      "reply at the timeout, refreshes SEEN");
+                    else
+                        edge_datagram(g, at, refresh[i], ORIG,
+                                      "datagram after the wrap, needs the "
+                                      "refreshed SEEN");
+                    break;
+                case PAIR_AT_TIMEOUT:
+                    if (is_first)
+                        edge_tcp(g, at, at_edge, RESP, SYN | ACK,
+                                 "SYN+ACK at the timeout of SYN_SENT");
+                    else
+                        edge_tcp(g, at, at_edge, ORIG, ACK,
+                                 "ACK after the wrap, must hit");
+                    break;
+                case PAIR_HOST:
+                    if (!is_first)
+                        edge_tcp(g, at, host_tcp, ORIG, ACK | PSH,
+                                 "data after a host insert in the last "
+                                 "slot");
+                    break;
+                default:
+                    if (is_first)
+                        edge_datagram(g, at, first[i], ORIG,
+                                      "first datagram in the last "
+                                      "microsecond");
+                    else
+                        edge_datagram(g, at, first[i], RESP,
+                                      "reply in the first microsecond");
+                    break;
+                }
+            }
+        }
+    }
+
+    /* Reply on entries one microsecond past their timeout */
+    edge_datagram(g, w + 19, edge_dead[0], RESP,
+                  "reply one microsecond past the timeout");
+    edge_datagram(g, w + 21, edge_dead[1], RESP,
+                  "reply one microsecond past the timeout");
+
+    /* Answer right after the scanner steps past the wrap */
+    edge_datagram(g, x[1] + 1, scan_removed, RESP,
+                  "reply after the scanner step past the timeout");
+    edge_datagram(g, x[2] + 1, scan_young, RESP,
+                  "reply after the scanner step, one microsecond old");
+
+    /* Reach long timeouts and established flows after the wrap */
+    c = ftab_gen_us_cycle(g, 5);
+    edge_datagram(g, c, echo, RESP, "echo reply after the wrap");
+    for (i = 0; i < 4; i++)
+        edge_datagram(g, c + 1 + 3 * i, lasting[i], RESP,
+                      "reply on a long timeout after the wrap");
+    c += 15;
+    for (i = 0; i < EDGE_PAIRS; i++) {
+        if (rv[i] >= 0 && pairs[i].role == PAIR_HANDSHAKE) {
+            edge_tcp(g, c, rv[i], RESP, ACK | PSH, "data after the wrap");
+            c += 3;
+        }
+    }
+
+    /* Check expiry after the wrap, exactly at the timeout, for entries
+     * seen in the last two microseconds and for EDGE_LONG */
+    c = ftab_gen_us_cycle(g, EDGE_LAST_LIVE - 1) + 30;
+    edge_datagram(g, c, late[3], RESP, "reply at the timeout");
+    edge_datagram(g, ftab_gen_us_cycle(g, EDGE_LAST_LIVE) + 30, late[4],
+                  RESP, "reply one microsecond past the timeout");
+    c = ftab_gen_us_cycle(g, EDGE_LAST_LIVE) + 60;
+    edge_datagram(g, c, late[0], RESP, "reply at the timeout");
+    edge_datagram(g, c + 1, exact[2], RESP, "reply at the long timeout");
+    c = ftab_gen_us_cycle(g, EDGE_LAST_LIVE + 1);
+    edge_datagram(g, c - 2, late[2], RESP,
+                  "reply that refreshes SEEN at the timeout");
+    edge_datagram(g, c, late[2], ORIG,
+                  "datagram one microsecond later, needs the refreshed SEEN");
+    edge_datagram(g, c + 1, late[1], RESP,
+                  "reply one microsecond past the timeout");
+    edge_datagram(g, c + 3, exact[3], RESP,
+                  "reply one microsecond past the long timeout");
+
+    /* Reach the long timeouts again at the end */
+    c = ftab_gen_us_cycle(g, EDGE_LAST_LIVE + 14);
+    edge_datagram(g, c, echo, ORIG, "echo request at the end");
+    for (i = 0; i < 4; i++)
+        edge_datagram(g, c + 1 + 3 * i, lasting[i], ORIG,
+                      "datagram on a long timeout at the end");
+    c += 15;
+    for (i = 0; i < EDGE_PAIRS; i++) {
+        if (rv[i] >= 0 && pairs[i].role == PAIR_HANDSHAKE) {
+            edge_tcp(g, c, rv[i], ORIG, ACK | PSH, "data at the end");
+            c += 3;
+        }
+    }
+    ftab_ref_finish(c + 100);
+}
+
 const ftab_seq ftab_sequences[] = {
     {"basic", 0x62617369ull, NULL, seq_basic, 0, 0},
     {"random", 0x72616e64ull, NULL, seq_random, 0, 0},
@@ -1526,6 +1956,18 @@ const ftab_seq ftab_sequences[] = {
     {"reset", RESET_SEED, NULL, seq_reset, 25000, 0},
     {"after_reset", RESET_SEED, NULL, seq_after_reset, 0, 0},
     {"short", 0x73686f72ull, NULL, seq_short, 0, 0},
+
+    /* Sequences that run the time across its wrap. All but the first
+     * repeat a sequence above, with the wrap the given number of
+     * microseconds after the first operation. */
+    {"time_edges", 0x65646765ull, edge_timeouts, seq_time_edges, 0, EDGE_LEAD},
+    {"expiry_time_wrap", 0x65787069ull, short_timeouts, seq_expiry, 0, 3},
+    {"scan_time_wrap", 0x7363616eull, short_timeouts, seq_scan, 0, 3},
+    {"adjacent_time_wrap", 0x61646a61ull, NULL, seq_adjacent, 0, 3},
+    {"bucket_time_wrap", 0x6275636bull, NULL, seq_bucket, 0, 8},
+    {"host_time_wrap", 0x686f7374ull, NULL, seq_host, 0, 5},
+    {"flush_time_wrap", 0x666c7573ull, NULL, seq_flush, 0, 50},
+    {"random_time_wrap", 0x72616e64ull, NULL, seq_random, 0, 160},
 };
 
 const unsigned ftab_sequence_count =
