@@ -257,7 +257,7 @@ $(foreach file,$(TEST_MAKEFILES),$(if $(wildcard $(file)),,$(error missing test 
 include $(TEST_MAKEFILES)
 
 TESTS += model_selftest model_placement parse parse_4state label label_model rfc \
-  ftab_smoke_full ftab_smoke_small ftab_age ftab-unit ftab-quick ftab-unit-4state
+  ftab_smoke_full ftab_smoke_small ftab_age ftab-unit ftab-quick ftab-unit-4state ftab_wrap
 
 .PHONY: test-model_selftest test-model_placement
 test-model_selftest: model-selftest

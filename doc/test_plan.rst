@@ -44,6 +44,17 @@ Tests
      - The same testbench with the sequences ``basic``, ``adjacent``,
        ``bucket``, ``wrap``, ``host`` and ``short``, built without C++
        optimization for the mutation flow
+   * - ``ftab_wrap``
+     - The same testbench with the microsecond time starting shortly
+       before its wrap to 0. ``time_edges`` sends SYN+ACKs in the last
+       microsecond and the originator's ACKs in the first, 2 to 33 cycles
+       apart. It checks entries with timeouts of 1,000 and 3,000 us in the
+       last microsecond before they expire and the first after, at the
+       wrap and about 1 ms after it, holds timeouts of 2^31 - 1 to
+       3,600,000,000 us across the wrap, and puts scanner steps on both
+       sides of it. The
+       sequences ``expiry``, ``scan``, ``adjacent``, ``bucket``, ``host``,
+       ``flush`` and ``random`` run again with the wrap inside them
    * - ``ftab_smoke``, ``ftab_age``
      - Flow-table smoke test in the full layout and at 2 buckets by 2 ways,
        and the time base and sweep tracking of ``ard_age``

@@ -50,3 +50,22 @@ test-ftab-quick: $(FTAB_TB_LIB)
 
 # One sequence in the four-state simulator, RAMs starting random
 $(eval $(call four_state_test,ftab-unit-4state,tb_ftab,$(FTAB_TB_LIST),$(FTAB_TB_SRC),$(FTAB_TB_INCLUDES),+sequence=adjacent))
+
+# Sequences that run the time across its wrap. They reuse the build of
+# test-ftab-unit, which only relinks when nothing changed, and write their
+# own coverage data. make test runs them after test-ftab-unit so that the
+# two never build at once.
+FTAB_WRAP_DIR := $(BUILD)/ftab_wrap
+.PHONY: test-ftab_wrap
+test-ftab_wrap: $(FTAB_TB_LIB)
+	@$(call check_files,$(FTAB_TB_LIST))
+	@mkdir -p $(BUILD)/ftab-unit $(FTAB_WRAP_DIR)
+	@echo "test ftab_wrap: building tb_ftab in $(BUILD)/ftab-unit"
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module tb_ftab $(VERILATOR_WAIVERS) -f $(FTAB_TB_LIST) \
+	  $(abspath $(FTAB_TB_LIB)) $(FTAB_TB_VFLAGS) --Mdir $(BUILD)/ftab-unit -o Vtb_ftab \
+	  > $(FTAB_WRAP_DIR)/build.log 2>&1 || { tail -40 $(FTAB_WRAP_DIR)/build.log; exit 1; }
+	@echo "test ftab_wrap: running with seed $(SEED)"
+	@rm -f $(FTAB_WRAP_DIR)/coverage.dat
+	cd $(FTAB_WRAP_DIR) && $(abspath $(BUILD)/ftab-unit/Vtb_ftab) $(VERILATOR_RUN_FLAGS) \
+	  +top_dir=$(CURDIR) +sequence=time_wrap
+result-ftab_wrap: result-ftab-unit
