@@ -18,6 +18,9 @@
 #define CONTEXT_OPS 6
 #define MAX_FAULTS 20
 
+/* Cycle watchdog: cycles a sequence may run past its last stimulus */
+#define WATCHDOG_CYCLES 100000
+
 typedef struct pkt_intent {
     unsigned port;
     uint64_t slot;
@@ -1031,6 +1034,14 @@ int ftab_ref_cycle(uint64_t cycle, ftab_op *op, ftab_inputs *inputs)
     inputs->policy_valid = ref.policy_valid[0] | ref.policy_valid[1] << 1;
     inputs->policy_gen = ref.policy_gen[0] | ref.policy_gen[1] << 2;
     inputs->cfg = ref.cfg;
+
+    /* Stop a sequence that never ends, as a failure */
+    if (cycle > ref.finish + WATCHDOG_CYCLES) {
+        fault("watchdog: sequence still running %u cycles after its last "
+              "stimulus",
+              WATCHDOG_CYCLES);
+        return 1;
+    }
 
     /* The sequence ends once every queued item has been given to the
      * unit and the model has not run ahead of it */
