@@ -27,6 +27,8 @@ AREA_LINE = re.compile(r"^area ([\d.]+)$")
 WNS_LINE = re.compile(r"^worst slack (-?[\d.]+)$")
 TNS_LINE = re.compile(r"^tns (-?[\d.]+)$")
 TOOL_MESSAGE = re.compile(r"^(Note|Warning): \[")
+# Printed in place of the endpoint list when no endpoint is within 200 ps
+NO_PATH = "no path is found"
 
 
 class ReportError(Exception):
@@ -108,7 +110,7 @@ def parse_paths(section):
 def parse_endpoints(section):
     endpoints = []
     for number, line in section:
-        if not line.strip():
+        if not line.strip() or line.strip() == NO_PATH:
             continue
         match = ENDPOINT_LINE.match(line)
         if not match:
