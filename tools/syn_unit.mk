@@ -14,3 +14,18 @@ syn-ftab:
 	  include=$(SYNTH_ROOT)/rtl blackbox=ard_ram_1r1w parameter="$(SYN_FTAB_PARAMS)" focus="$(SYN_FTAB_FOCUS)")
 	$(PYTHON) $(SYNTH_REPORT) --top ard_ftab $(SYN_FTAB_DIR)/synth.log
 	@echo "syn-ftab: log in $(SYN_FTAB_DIR)/synth.log"
+
+# Unit synthesis of one parser with the same options. Its beats come from
+# the block's ports and its key goes to the slot queue, and syn/parse.sdc
+# gives those ports the delays they see in the whole design.
+
+SYN_PARSE_DIR ?= $(SYNTH_ROOT)/build/syn-parse
+SYN_PARSE_SDC ?= $(SYNTH_ROOT)/syn/parse.sdc
+SYN_PARSE_FOCUS ?= u_ext.*/D
+
+.PHONY: syn-parse
+syn-parse:
+	$(call synth_run,ard_parse,$(SYNTH_ROOT)/rtl/ard_parse.f,$(SYN_PARSE_SDC),$(SYN_PARSE_DIR),\
+	  focus="$(SYN_PARSE_FOCUS)")
+	$(PYTHON) $(SYNTH_REPORT) --top ard_parse $(SYN_PARSE_DIR)/synth.log
+	@echo "syn-parse: log in $(SYN_PARSE_DIR)/synth.log"
