@@ -79,6 +79,7 @@ module ard_parse_ext (
   wire [        SLOTS-1:0] slot_offset;
   wire [ BYTE_W*SLOTS-1:0] slot_next;
   wire [INDEX_W*SLOTS-1:0] slot_index;
+  wire [  SLOTS*SLOTS-1:0] slot_succ;
   wire [FAULT_W*SLOTS-1:0] slot_long_fault;
   wire [FAULT_W*SLOTS-1:0] slot_frag_fault;
 
@@ -121,9 +122,17 @@ module ard_parse_ext (
       assign slot_frag[slot] = (next_header == NH_FRAGMENT);
       assign slot_offset[slot] = |{window[BYTE_W*(POS+2)+:BYTE_W], window[BYTE_W*(POS+3)+3+:5]};
       assign slot_next[BYTE_W*slot+:BYTE_W] = next_header;
-      assign slot_index[INDEX_W*slot+:INDEX_W] = next_index;
+      // Store the next pointer as an L4 index to spare the walk an offset adder
+      assign slot_index[INDEX_W*slot+:INDEX_W] = next_index + BASE_SLOTS;
       assign slot_long_fault[FAULT_W*slot+:FAULT_W] = long_fault;
       assign slot_frag_fault[FAULT_W*slot+:FAULT_W] = frag_fault;
+
+      // Decode the next pointer here so that the walk only selects it
+      genvar target;
+      for (target = 0; target < SLOTS; target = target + 1) begin : g_succ
+        localparam [INDEX_W-1:0] TARGET = target;
+        assign slot_succ[SLOTS*slot+target] = (next_index == TARGET);
+      end
     end
   endgenerate
 
@@ -133,6 +142,7 @@ module ard_parse_ext (
   reg [        SLOTS-1:0] p2_slot_offset_reg;
   reg [ BYTE_W*SLOTS-1:0] p2_slot_next_reg;
   reg [INDEX_W*SLOTS-1:0] p2_slot_index_reg;
+  reg [  SLOTS*SLOTS-1:0] p2_slot_succ_reg;
   reg [FAULT_W*SLOTS-1:0] p2_slot_long_fault_reg;
   reg [FAULT_W*SLOTS-1:0] p2_slot_frag_fault_reg;
   reg [   `ARD_EXC_W-1:0] p2_exc_reg;
@@ -152,6 +162,7 @@ module ard_parse_ext (
     p2_slot_offset_reg <= slot_offset;
     p2_slot_next_reg <= slot_next;
     p2_slot_index_reg <= slot_index;
+    p2_slot_succ_reg <= slot_succ;
     p2_slot_long_fault_reg <= slot_long_fault;
     p2_slot_frag_fault_reg <= slot_frag_fault;
     p2_exc_reg <= l3_exc;
@@ -164,7 +175,7 @@ module ard_parse_ext (
         proto_in
     ) || (proto_in == NH_FRAGMENT)));
     p2_onehot_reg <= {{(SLOTS - 1) {1'b0}}, 1'b1} << tags;
-    p2_index_start_reg <= {{(INDEX_W - TAG_W) {1'b0}}, tags};
+    p2_index_start_reg <= {{(INDEX_W - TAG_W) {1'b0}}, tags} + BASE_SLOTS;
     p2_frag_header_reg <= (proto_in == NH_FRAGMENT);
   end
 
@@ -185,13 +196,15 @@ module ard_parse_ext (
   wire [FAULT_W-1:0] step2_fault;
 
   ard_parse_ext_step #(
-      .SLOTS(SLOTS)
+      .SLOTS     (SLOTS),
+      .INDEX_BASE(BASE_SLOTS)
   ) u_step1 (
       .slot_long      (p2_slot_long_reg),
       .slot_frag      (p2_slot_frag_reg),
       .slot_offset    (p2_slot_offset_reg),
       .slot_next      (p2_slot_next_reg),
       .slot_index     (p2_slot_index_reg),
+      .slot_succ      (p2_slot_succ_reg),
       .slot_long_fault(p2_slot_long_fault_reg),
       .slot_frag_fault(p2_slot_frag_fault_reg),
       .in_done        (p2_done_reg),
@@ -211,13 +224,15 @@ module ard_parse_ext (
   );
 
   ard_parse_ext_step #(
-      .SLOTS(SLOTS)
+      .SLOTS     (SLOTS),
+      .INDEX_BASE(BASE_SLOTS)
   ) u_step2 (
       .slot_long      (p2_slot_long_reg),
       .slot_frag      (p2_slot_frag_reg),
       .slot_offset    (p2_slot_offset_reg),
       .slot_next      (p2_slot_next_reg),
       .slot_index     (p2_slot_index_reg),
+      .slot_succ      (p2_slot_succ_reg),
       .slot_long_fault(p2_slot_long_fault_reg),
       .slot_frag_fault(p2_slot_frag_fault_reg),
       .in_done        (step1_done),
@@ -242,6 +257,7 @@ module ard_parse_ext (
   reg [        SLOTS-1:0] p3_slot_offset_reg;
   reg [ BYTE_W*SLOTS-1:0] p3_slot_next_reg;
   reg [INDEX_W*SLOTS-1:0] p3_slot_index_reg;
+  reg [  SLOTS*SLOTS-1:0] p3_slot_succ_reg;
   reg [FAULT_W*SLOTS-1:0] p3_slot_long_fault_reg;
   reg [FAULT_W*SLOTS-1:0] p3_slot_frag_fault_reg;
   reg [   `ARD_EXC_W-1:0] p3_exc_reg;
@@ -264,6 +280,7 @@ module ard_parse_ext (
     p3_slot_offset_reg     <= p2_slot_offset_reg;
     p3_slot_next_reg       <= p2_slot_next_reg;
     p3_slot_index_reg      <= p2_slot_index_reg;
+    p3_slot_succ_reg       <= p2_slot_succ_reg;
     p3_slot_long_fault_reg <= p2_slot_long_fault_reg;
     p3_slot_frag_fault_reg <= p2_slot_frag_fault_reg;
     p3_exc_reg             <= p2_exc_reg;
@@ -301,13 +318,15 @@ module ard_parse_ext (
   wire [FAULT_W-1:0] step4_fault;
 
   ard_parse_ext_step #(
-      .SLOTS(SLOTS)
+      .SLOTS     (SLOTS),
+      .INDEX_BASE(BASE_SLOTS)
   ) u_step3 (
       .slot_long      (p3_slot_long_reg),
       .slot_frag      (p3_slot_frag_reg),
       .slot_offset    (p3_slot_offset_reg),
       .slot_next      (p3_slot_next_reg),
       .slot_index     (p3_slot_index_reg),
+      .slot_succ      (p3_slot_succ_reg),
       .slot_long_fault(p3_slot_long_fault_reg),
       .slot_frag_fault(p3_slot_frag_fault_reg),
       .in_done        (p3_done_reg),
@@ -327,13 +346,15 @@ module ard_parse_ext (
   );
 
   ard_parse_ext_step #(
-      .SLOTS(SLOTS)
+      .SLOTS     (SLOTS),
+      .INDEX_BASE(BASE_SLOTS)
   ) u_step4 (
       .slot_long      (p3_slot_long_reg),
       .slot_frag      (p3_slot_frag_reg),
       .slot_offset    (p3_slot_offset_reg),
       .slot_next      (p3_slot_next_reg),
       .slot_index     (p3_slot_index_reg),
+      .slot_succ      (p3_slot_succ_reg),
       .slot_long_fault(p3_slot_long_fault_reg),
       .slot_frag_fault(p3_slot_frag_fault_reg),
       .in_done        (step3_done),
@@ -376,7 +397,7 @@ module ard_parse_ext (
     end
     proto_out    <= p3_ipv6_reg ? step4_proto : p3_proto_reg;
     frag_out     <= p3_ipv6_reg ? step4_frag : p3_ipv4_frag_reg;
-    l4_index_out <= p3_ipv6_reg ? step4_index + BASE_SLOTS : p3_l4_index_reg;
+    l4_index_out <= p3_ipv6_reg ? step4_index : p3_l4_index_reg;
   end
 
 endmodule
