@@ -29,3 +29,18 @@ syn-parse:
 	  focus="$(SYN_PARSE_FOCUS)")
 	$(PYTHON) $(SYNTH_REPORT) --top ard_parse $(SYN_PARSE_DIR)/synth.log
 	@echo "syn-parse: log in $(SYN_PARSE_DIR)/synth.log"
+
+# Unit synthesis of the label search at full size, with its node RAMs
+# mapped to macros as in the whole design
+
+SYN_LABEL_DIR ?= $(SYNTH_ROOT)/build/syn-label
+SYN_LABEL_SDC ?= $(SYNTH_ROOT)/syn/label.sdc
+SYN_LABEL_PARAMS ?=
+SYN_LABEL_FOCUS ?= *u_level2.out_result_reg*/D
+
+.PHONY: syn-label
+syn-label:
+	$(call synth_run,ard_label,$(SYNTH_ROOT)/rtl/ard_label.f,$(SYN_LABEL_SDC),$(SYN_LABEL_DIR),\
+	  define=$(RAM_MACRO_DEFINE) parameter="$(SYN_LABEL_PARAMS)" focus="$(SYN_LABEL_FOCUS)")
+	$(PYTHON) $(SYNTH_REPORT) --top ard_label $(SYN_LABEL_DIR)/synth.log
+	@echo "syn-label: log in $(SYN_LABEL_DIR)/synth.log"
