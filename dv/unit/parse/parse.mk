@@ -22,7 +22,7 @@ PARSE_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique 
 PARSE_RUN    := +verilator+rand+reset+2 +verilator+seed+$(PARSE_SEED)
 
 PARSE_SOURCES := rtl/ard_defs.vh rtl/ard_parse.f $(wildcard rtl/ard_parse*.v) \
-	rtl/sva/ard_parse_chk.sv rtl/sva/ard_parse_bind.sv $(PARSE_DIR)/parse.f $(PARSE_DIR)/tb_parse.sv
+	rtl/sva/ard_parse_chk.sv rtl/sva/ard_parse_ext_chk.sv rtl/sva/ard_parse_bind.sv $(PARSE_DIR)/parse.f $(PARSE_DIR)/tb_parse.sv
 PARSE_BIN     := $(PARSE_OUT)/sim/Vtb_parse
 PARSE_COV_BIN := $(PARSE_OUT)/cov/Vtb_parse
 
