@@ -201,7 +201,11 @@ readings of the RTL against the interface specification.
      - The per-packet count is 32 bits wide, as wide as the low half of
        the byte counter, and the specification states the modulo 2^32
        rule.
-     - Not run. Such a frame takes over a millisecond of port time.
+     - ``test-tb_bigframe`` (on each port a frame of 2^24 + 1 to
+       2^24 + 63 bytes to an allow rule and one to a deny rule, amid
+       other traffic, with both rules' byte counters equal to the
+       model's and to the lengths sent). Frames of 4 GiB or more are
+       not run
    * - RV-6
      - ``m_axis_log_tready`` is held low from before the first drop, and
        each port then delivers 17 records once the log is released. A
@@ -226,5 +230,7 @@ readings of the RTL against the interface specification.
      - high
      - The next-microsecond margin is taken from a time of zero when the
        time is at its last value, as the compare after it does.
-     - ``make formal-ftab_keep`` (key uniqueness, which found the case).
-       No simulation test runs the time across its wrap yet
+     - ``make formal-ftab_keep`` (key uniqueness, which found the case)
+       and ``test-ftab_wrap``, which sends the SYN+ACK in the last port
+       slot before the time wraps and the originator's ACK in the first
+       slot after it, with more pairs up to 33 cycles apart

@@ -154,7 +154,9 @@ Table fills
 Byte counts
    The per-packet byte count that feeds the per-rule counters is 32 bits
    wide, so a frame of 4 GiB or more adds its length modulo 2^32, as the
-   specification states.
+   specification states. ``test-tb_bigframe`` counts frames just over
+   16 MiB exactly, but no test sends a frame of 4 GiB or more, which
+   would take about 67 million cycles.
 
 Label RAM reads past the end
    The structural check warns that the label node RAMs, whose depths
@@ -184,10 +186,15 @@ Reference model
    and tests rely only on bounds for them.
 
 Time wrap
-   The microsecond time wraps every 2^32 us (about 71.6 minutes). The
-   flow-table fault at the wrap (design review row RV-7) was found by the
-   uniqueness proof and is fixed, but no simulation test runs the time
-   across its wrap.
+   The microsecond time wraps every 2^32 us (about 71.6 minutes), which
+   no test reaches from reset. The flow-table unit testbench starts the
+   time shortly before the wrap instead, and ``test-ftab_wrap`` checks
+   the flow table, the state machine and the scanner across it against
+   the model. The top-level tests still start at time 0, so the slot
+   stamps, the TIME register and the log record times are not run across
+   the wrap. Timeouts longer than 3,000 us are checked across the wrap
+   only for staying live, because their expiry lies beyond any
+   simulation.
 
 Synthesis margins
    The flow table's window checks and update loop, and the IPv6
