@@ -30,13 +30,14 @@ module ard_ftab_cmp (
     input wire [31:0] ack_limit_stored,
     input wire [31:0] ack_limit_ahead,
 
-    // Values the operation one ahead may write
+    // Values the operation one ahead may write, for its stored scale and the new one
     input wire        ahead_same_side,
     input wire        ahead_host,
+    input wire        ahead_scale,
     input wire [31:0] ahead_end,
-    input wire [31:0] ahead_wins_min1,
-    input wire [31:0] ahead_end_limit,
-    input wire [31:0] ahead_ack_limit,
+    input wire [63:0] ahead_wins_min1,
+    input wire [63:0] ahead_end_limit,
+    input wire [63:0] ahead_ack_limit,
 
     // Time of this operation, and the register timeouts less it and less the next microsecond
     input wire [                    31:0] now,
@@ -45,16 +46,16 @@ module ard_ftab_cmp (
     input wire [34*`ARD_NUM_TIMEOUTS-1:0] timeout_margin_next,
 
     // Versions by source, 0 stored and 1 written ahead, pairs indexed {first, second}
-    output reg [1:0] check_1,
-    output reg [3:0] check_2,
-    output reg [1:0] check_3,
-    output reg [3:0] check_4,
-    output reg [3:0] win_grows,
-    output reg [1:0] end_grows,
-    output reg [3:0] maxend_grows,
-    output reg [1:0] fin_acked,
-    output reg [1:0] ack_is_s_end,
-    output reg [1:0] ack_is_r_end,
+    output wire [1:0] check_1,
+    output wire [3:0] check_2,
+    output wire [1:0] check_3,
+    output wire [3:0] check_4,
+    output wire [3:0] win_grows,
+    output wire [1:0] end_grows,
+    output wire [3:0] maxend_grows,
+    output wire [1:0] fin_acked,
+    output wire [1:0] ack_is_s_end,
+    output wire [1:0] ack_is_r_end,
 
     // Liveness of the stored entry one and two microseconds on
     output reg  [2*`ARD_NUM_TIMEOUTS-1:0] live_reg,
@@ -66,46 +67,69 @@ module ard_ftab_cmp (
   localparam NT = `ARD_NUM_TIMEOUTS;
   localparam [31:0] MAXWIN_DEFAULT = 32'd66000;
 
-  // Field values, stored and written ahead
-  reg [31:0] end_s[0:1];
-  reg [31:0] maxend_s[0:1];
-  reg [31:0] maxwin_s[0:1];
-  reg [31:0] end_r[0:1];
-  reg [31:0] maxwin_r[0:1];
-  reg [31:0] finend_r[0:1];
-  reg [31:0] wins[0:1];
-  reg [31:0] ack_limit[0:1];
+  // Entry field versions: stored, written by a packet one ahead from this side or the other
+  // with its stored or its new scale, and written by a host
+  localparam V_STORED = 0;
+  localparam V_SAME = 1;
+  localparam V_SAME_NEW_SCALE = 2;
+  localparam V_OTHER = 3;
+  localparam V_OTHER_NEW_SCALE = 4;
+  localparam V_HOST = 5;
+  localparam VERSIONS = 6;
 
-  always @* begin
-    end_s[0]     = stored_end_s;
-    maxend_s[0]  = stored_maxend_s;
-    maxwin_s[0]  = stored_maxwin_s;
-    end_r[0]     = stored_end_r;
-    maxwin_r[0]  = stored_maxwin_r;
-    finend_r[0]  = stored_finend_r;
+  // Compare every version, so that the relation to the operation one ahead only picks a
+  // result. Each version is a flat slice and the compares are continuous assignments,
+  // because a function called from more than one process gives some front ends several
+  // drivers of its variables.
+  wire [32*VERSIONS-1:0] end_s_of;
+  wire [32*VERSIONS-1:0] maxend_s_of;
+  wire [32*VERSIONS-1:0] maxwin_s_of;
+  wire [32*VERSIONS-1:0] end_r_of;
+  wire [32*VERSIONS-1:0] maxend_r_of;
+  wire [32*VERSIONS-1:0] maxwin_r_of;
+  wire [32*VERSIONS-1:0] finend_r_of;
 
-    // A host entry writes zeros, a packet writes its own side or the other
-    end_s[1]     = (ahead_host || !ahead_same_side) ? 32'd0 : ahead_end;
-    maxend_s[1]  = ahead_host ? 32'd0 : (ahead_same_side ? ahead_end_limit : ahead_ack_limit);
-    maxwin_s[1]  = (ahead_host || !ahead_same_side) ? 32'd0 : ahead_wins_min1;
-    end_r[1]     = (ahead_host || ahead_same_side) ? 32'd0 : ahead_end;
-    maxwin_r[1]  = (ahead_host || ahead_same_side) ? 32'd0 : ahead_wins_min1;
-    finend_r[1]  = (ahead_host || ahead_same_side) ? 32'd0 : ahead_end;
+  // Fill the versions, host first
+  assign end_s_of = {32'd0, 64'd0, {2{ahead_end}}, stored_end_s};
+  assign maxend_s_of = {32'd0, ahead_ack_limit, ahead_end_limit, stored_maxend_s};
+  assign maxwin_s_of = {32'd0, 64'd0, ahead_wins_min1, stored_maxwin_s};
+  assign end_r_of = {32'd0, {2{ahead_end}}, 64'd0, stored_end_r};
+  assign maxwin_r_of = {32'd0, ahead_wins_min1, 64'd0, stored_maxwin_r};
+  assign finend_r_of = {32'd0, {2{ahead_end}}, 64'd0, stored_finend_r};
 
-    wins[0]      = wins_stored;
-    wins[1]      = wins_ahead;
-    ack_limit[0] = ack_limit_stored;
-    ack_limit[1] = ack_limit_ahead;
-  end
+  // Leave the stored slot of the other side's limit empty, as it depends on the side
+  assign maxend_r_of = {32'd0, ahead_end_limit, ahead_ack_limit, 32'd0};
 
-  // Only the sign of each difference is read
-  // verilator lint_off UNUSEDSIGNAL
-  reg [31:0] diff;
-  // verilator lint_on UNUSEDSIGNAL
-  reg [31:0] maxwin_used;
+  // Pick the version the operation one ahead writes
+  wire [VERSIONS-1:0] ahead_version;
 
-  integer first;
-  integer second;
+  assign ahead_version[V_STORED] = 1'b0;
+  assign ahead_version[V_SAME] = !ahead_host && ahead_same_side && !ahead_scale;
+  assign ahead_version[V_SAME_NEW_SCALE] = !ahead_host && ahead_same_side && ahead_scale;
+  assign ahead_version[V_OTHER] = !ahead_host && !ahead_same_side && !ahead_scale;
+  assign ahead_version[V_OTHER_NEW_SCALE] = !ahead_host && !ahead_same_side && ahead_scale;
+  assign ahead_version[V_HOST] = ahead_host;
+
+  // Take a as earlier than b in signed 32-bit order
+  function earlier;
+    input [31:0] a;
+    input [31:0] b;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [31:0] difference;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      difference = a - b;
+      earlier = difference[31];
+    end
+  endfunction
+
+  function grows;
+    input [31:0] limit;
+    input [31:0] stored;
+    begin
+      grows = !earlier(limit, stored) && limit != stored;
+    end
+  endfunction
 
   // Take the sign of a + b - c in carry-save form, so that one carry chain remains
   function sum_negative;
@@ -125,63 +149,112 @@ module ard_ftab_cmp (
     end
   endfunction
 
-  // Signed 32-bit window checks in every version
-  always @* begin
-    for (first = 0; first < 2; first = first + 1) begin
-      diff = seq_no - maxend_s[first];
-      check_1[first] = diff[31] || seq_no == maxend_s[first];
-
-      diff = ack_no - end_r[first];
-      check_3[first] = diff[31] || ack_no == end_r[first];
-
-      diff = seq_end - end_s[first];
-      end_grows[first] = !diff[31] && seq_end != end_s[first];
-
-      diff = ack_no - finend_r[first];
-      fin_acked[first] = !diff[31];
-
-      ack_is_s_end[first] = ack_no == end_s[first];
-      ack_is_r_end[first] = ack_no == end_r[first];
-
-      for (second = 0; second < 2; second = second + 1) begin
-        check_2[first*2+second] = !sum_negative(seq_end, maxwin_r[second], end_s[first]);
-
-        maxwin_used = maxwin_s[second] != 32'd0 ? maxwin_s[second] : MAXWIN_DEFAULT;
-        check_4[first*2+second] = !sum_negative(ack_no, maxwin_used, end_r[first]);
-
-        win_grows[first*2+second] = wins[first] > maxwin_s[second];
-
-      end
-    end
-  end
-
-  // Compare every source of the late limit operand, so that the side and the operation
-  // ahead only pick a result
-  function grows;
-    input [31:0] limit;
-    input [31:0] stored;
-    // verilator lint_off UNUSEDSIGNAL
-    reg [31:0] difference;
-    // verilator lint_on UNUSEDSIGNAL
+  function [31:0] maxwin_or_default;
+    input [31:0] maxwin;
     begin
-      difference = limit - stored;
-      grows = !difference[31] && limit != stored;
+      maxwin_or_default = maxwin != 32'd0 ? maxwin : MAXWIN_DEFAULT;
     end
   endfunction
 
-  always @* begin
-    for (first = 0; first < 2; first = first + 1) begin
-      maxend_grows[first*2] = side ? grows(ack_limit[first], stored_maxend_0) :
-          grows(ack_limit[first], stored_maxend_1);
-      if (ahead_host) begin
-        maxend_grows[first*2+1] = grows(ack_limit[first], 32'd0);
-      end else if (ahead_same_side) begin
-        maxend_grows[first*2+1] = grows(ack_limit[first], ahead_ack_limit);
-      end else begin
-        maxend_grows[first*2+1] = grows(ack_limit[first], ahead_end_limit);
-      end
+  // Window checks on every version. The two-field checks are made with the stored value of
+  // one field and a version of the other, and with a version of both.
+  wire [VERSIONS-1:0] check_1_of;
+  wire [VERSIONS-1:0] check_3_of;
+  wire [VERSIONS-1:0] end_grows_of;
+  wire [VERSIONS-1:0] fin_acked_of;
+  wire [VERSIONS-1:0] ack_is_s_end_of;
+  wire [VERSIONS-1:0] ack_is_r_end_of;
+  wire [VERSIONS-1:0] check_2_end_stored;
+  wire [VERSIONS-1:0] check_2_maxwin_stored;
+  wire [VERSIONS-1:0] check_2_both;
+  wire [VERSIONS-1:0] check_4_end_stored;
+  wire [VERSIONS-1:0] check_4_maxwin_stored;
+  wire [VERSIONS-1:0] check_4_both;
+  wire [VERSIONS-1:0] win_grows_stored;
+  wire [VERSIONS-1:0] win_grows_ahead;
+  wire [VERSIONS-1:0] maxend_grows_stored;
+  wire [VERSIONS-1:0] maxend_grows_ahead;
+
+  genvar version;
+
+  generate
+    for (version = 0; version < VERSIONS; version = version + 1) begin : g_version
+      wire [31:0] end_s = end_s_of[32*version+:32];
+      wire [31:0] maxend_s = maxend_s_of[32*version+:32];
+      wire [31:0] maxwin_s = maxwin_s_of[32*version+:32];
+      wire [31:0] end_r = end_r_of[32*version+:32];
+      wire [31:0] maxend_r = maxend_r_of[32*version+:32];
+      wire [31:0] maxwin_r = maxwin_r_of[32*version+:32];
+      wire [31:0] finend_r = finend_r_of[32*version+:32];
+
+      assign check_1_of[version] = earlier(seq_no, maxend_s) || seq_no == maxend_s;
+      assign check_3_of[version] = earlier(ack_no, end_r) || ack_no == end_r;
+      assign end_grows_of[version] = grows(seq_end, end_s);
+      assign fin_acked_of[version] = !earlier(ack_no, finend_r);
+      assign ack_is_s_end_of[version] = ack_no == end_s;
+      assign ack_is_r_end_of[version] = ack_no == end_r;
+
+      assign check_2_end_stored[version] = !sum_negative(seq_end, maxwin_r, stored_end_s);
+      assign check_2_maxwin_stored[version] = !sum_negative(seq_end, stored_maxwin_r, end_s);
+      assign check_2_both[version] = !sum_negative(seq_end, maxwin_r, end_s);
+
+      assign check_4_end_stored[version] = !sum_negative(
+          ack_no, maxwin_or_default(maxwin_s), stored_end_r
+      );
+      assign check_4_maxwin_stored[version] = !sum_negative(
+          ack_no, maxwin_or_default(stored_maxwin_s), end_r
+      );
+      assign check_4_both[version] = !sum_negative(ack_no, maxwin_or_default(maxwin_s), end_r);
+
+      assign win_grows_stored[version] = wins_stored > maxwin_s;
+      assign win_grows_ahead[version] = wins_ahead > maxwin_s;
+      assign maxend_grows_stored[version] = grows(ack_limit_stored, maxend_r);
+      assign maxend_grows_ahead[version] = grows(ack_limit_ahead, maxend_r);
     end
-  end
+  endgenerate
+
+  // Compare both stored limits of the other side, so that the side only picks a result
+  wire [1:0] maxend_grows_side_0;
+  wire [1:0] maxend_grows_side_1;
+
+  assign maxend_grows_side_0 = {
+    grows(ack_limit_ahead, stored_maxend_1), grows(ack_limit_stored, stored_maxend_1)
+  };
+  assign maxend_grows_side_1 = {
+    grows(ack_limit_ahead, stored_maxend_0), grows(ack_limit_stored, stored_maxend_0)
+  };
+
+  // Pick the stored version and the one written ahead
+  assign check_1 = {|(check_1_of & ahead_version), check_1_of[V_STORED]};
+  assign check_3 = {|(check_3_of & ahead_version), check_3_of[V_STORED]};
+  assign end_grows = {|(end_grows_of & ahead_version), end_grows_of[V_STORED]};
+  assign fin_acked = {|(fin_acked_of & ahead_version), fin_acked_of[V_STORED]};
+  assign ack_is_s_end = {|(ack_is_s_end_of & ahead_version), ack_is_s_end_of[V_STORED]};
+  assign ack_is_r_end = {|(ack_is_r_end_of & ahead_version), ack_is_r_end_of[V_STORED]};
+  assign check_2 = {
+    |(check_2_both & ahead_version),
+    |(check_2_maxwin_stored & ahead_version),
+    |(check_2_end_stored & ahead_version),
+    check_2_end_stored[V_STORED]
+  };
+  assign check_4 = {
+    |(check_4_both & ahead_version),
+    |(check_4_maxwin_stored & ahead_version),
+    |(check_4_end_stored & ahead_version),
+    check_4_end_stored[V_STORED]
+  };
+  assign win_grows = {
+    |(win_grows_ahead & ahead_version),
+    win_grows_ahead[V_STORED],
+    |(win_grows_stored & ahead_version),
+    win_grows_stored[V_STORED]
+  };
+  assign maxend_grows = {
+    |(maxend_grows_ahead & ahead_version),
+    side ? maxend_grows_side_1[1] : maxend_grows_side_0[1],
+    |(maxend_grows_stored & ahead_version),
+    side ? maxend_grows_side_1[0] : maxend_grows_side_0[0]
+  };
 
   // Find the liveness of the stored entry and of the one written two ahead, against every
   // timeout register and the entry's own timeout. An entry is live while now - seen <= timeout in

@@ -483,17 +483,11 @@ module ard_ftab_fwd #(
     ack_limit_f4[64+:32], two_ahead_scale ? ack_limit_f4[32+:32] : ack_limit_f4[0+:32]
   };
 
-  // Values the operation one ahead may write, with its scale settled by the write before it
-  wire        one_ahead_scale;
-  wire [31:0] one_ahead_wins_min1;
-  wire [31:0] one_ahead_end_limit;
-  wire [31:0] one_ahead_ack_limit;
+  // Scale of the operation one ahead, as the write before it settles it
+  wire one_ahead_scale;
 
   assign one_ahead_scale = rel_u[R_CEQ1] && (wb_created || wb_host ||
       (wb_updated && wb_wr_scale[ctx_u[C_DIR]]));
-  assign one_ahead_wins_min1 = one_ahead_scale ? wins_min1_u[32+:32] : wins_min1_u[0+:32];
-  assign one_ahead_end_limit = one_ahead_scale ? end_limit_u[32+:32] : end_limit_u[0+:32];
-  assign one_ahead_ack_limit = one_ahead_scale ? ack_limit_u[32+:32] : ack_limit_u[0+:32];
 
   // Window and age checks on the records of this side and the other
   // verilator lint_off UNUSEDSIGNAL
@@ -559,10 +553,11 @@ module ard_ftab_fwd #(
       .ack_limit_ahead    (ack_limit_f4_sel[32+:32]),
       .ahead_same_side    (rel_f4[R_SIDE1]),
       .ahead_host         (ctx_u[C_INS]),
+      .ahead_scale        (one_ahead_scale),
       .ahead_end          (ctx_u[C_END+:32]),
-      .ahead_wins_min1    (one_ahead_wins_min1),
-      .ahead_end_limit    (one_ahead_end_limit),
-      .ahead_ack_limit    (one_ahead_ack_limit),
+      .ahead_wins_min1    (wins_min1_u),
+      .ahead_end_limit    (end_limit_u),
+      .ahead_ack_limit    (ack_limit_u),
       .now                (ctx_f4[C_NOW+:32]),
       .now_next           (now_next_f4),
       .timeout_margin     (timeout_margin_f4),
