@@ -3,32 +3,25 @@
 `include "ard_defs.vh"
 
 module ard_ftab_cmp (
-    // Stored fields of the sending side S and the other side R
-    input wire [31:0] stored_end_s,
-    input wire [31:0] stored_maxend_s,
-    input wire [31:0] stored_maxwin_s,
-    input wire [31:0] stored_end_r,
-    input wire [31:0] stored_maxend_0,
-    input wire [31:0] stored_maxend_1,
-    input wire [31:0] stored_maxwin_r,
-    input wire [31:0] stored_finend_r,
-    input wire [31:0] stored_seen,
-    input wire [31:0] stored_tmo,
+    // Window records as read, ordered {other side, own side}, and as the operation two ahead
+    // wrote them, ordered {side 1, side 0}, with the times of both
+    input wire [2*`ARD_WR_W-1:0] read_records,
+    input wire [2*`ARD_WR_W-1:0] written_records,
+    input wire                   written,
+    input wire [           31:0] stored_seen,
+    input wire [           31:0] stored_tmo,
+    input wire [           31:0] written_seen,
+    input wire [           31:0] written_tmo,
 
-    // Entry as the operation two ahead wrote it, in place of the stored one when written
-    input wire        written,
-    input wire [31:0] written_seen,
-    input wire [31:0] written_tmo,
-
-    // Own packet, sent from side 1 when side is set
+    // Own packet, sent from side 1 when side is set, and its window values for the stored
+    // scale, the scale two ahead and the scale one ahead
     input wire        side,
     input wire [31:0] seq_no,
     input wire [31:0] ack_no,
     input wire [31:0] seq_end,
-    input wire [31:0] wins_stored,
-    input wire [31:0] wins_ahead,
-    input wire [31:0] ack_limit_stored,
-    input wire [31:0] ack_limit_ahead,
+    input wire [95:0] wins,
+    input wire [95:0] ack_limit,
+    input wire        new_scale,
 
     // Values the operation one ahead may write, for its stored scale and the new one
     input wire        ahead_same_side,
@@ -65,22 +58,40 @@ module ard_ftab_cmp (
 );
 
   localparam NT = `ARD_NUM_TIMEOUTS;
+  localparam WR_W = `ARD_WR_W;
   localparam [31:0] MAXWIN_DEFAULT = 32'd66000;
 
-  // Entry field versions: stored, written by a packet one ahead from this side or the other
-  // with its stored or its new scale, and written by a host
-  localparam V_STORED = 0;
-  localparam V_SAME = 1;
-  localparam V_SAME_NEW_SCALE = 2;
-  localparam V_OTHER = 3;
-  localparam V_OTHER_NEW_SCALE = 4;
-  localparam V_HOST = 5;
-  localparam VERSIONS = 6;
+  // Entry field versions. The stored entry is the one read, or the one written two ahead
+  // with side 0 or side 1 as its own. The operation one ahead writes a packet's values from
+  // this side or the other, with its stored or its new scale, or a host's zeros.
+  localparam V_READ = 0;
+  localparam V_WRITTEN_0 = 1;
+  localparam V_WRITTEN_1 = 2;
+  localparam V_SAME = 3;
+  localparam V_SAME_NEW_SCALE = 4;
+  localparam V_OTHER = 5;
+  localparam V_OTHER_NEW_SCALE = 6;
+  localparam V_HOST = 7;
+  localparam STORED_VERSIONS = 3;
+  localparam VERSIONS = 8;
 
-  // Compare every version, so that the relation to the operation one ahead only picks a
-  // result. Each version is a flat slice and the compares are continuous assignments,
-  // because a function called from more than one process gives some front ends several
-  // drivers of its variables.
+  // Name the records
+  // verilator lint_off UNUSEDSIGNAL
+  wire [WR_W-1:0] read_own;
+  wire [WR_W-1:0] read_other;
+  wire [WR_W-1:0] written_0;
+  wire [WR_W-1:0] written_1;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign read_own   = read_records[0+:WR_W];
+  assign read_other = read_records[WR_W+:WR_W];
+  assign written_0  = written_records[0+:WR_W];
+  assign written_1  = written_records[WR_W+:WR_W];
+
+  // Compare every version, so that the side, the write two ahead and the relation to the
+  // operation one ahead only pick a result. Each version is a flat slice and the compares
+  // are continuous assignments, because a function called from more than one process gives
+  // some front ends several drivers of its variables.
   wire [32*VERSIONS-1:0] end_s_of;
   wire [32*VERSIONS-1:0] maxend_s_of;
   wire [32*VERSIONS-1:0] maxwin_s_of;
@@ -89,21 +100,76 @@ module ard_ftab_cmp (
   wire [32*VERSIONS-1:0] maxwin_r_of;
   wire [32*VERSIONS-1:0] finend_r_of;
 
-  // Fill the versions, host first
-  assign end_s_of = {32'd0, 64'd0, {2{ahead_end}}, stored_end_s};
-  assign maxend_s_of = {32'd0, ahead_ack_limit, ahead_end_limit, stored_maxend_s};
-  assign maxwin_s_of = {32'd0, 64'd0, ahead_wins_min1, stored_maxwin_s};
-  assign end_r_of = {32'd0, {2{ahead_end}}, 64'd0, stored_end_r};
-  assign maxwin_r_of = {32'd0, ahead_wins_min1, 64'd0, stored_maxwin_r};
-  assign finend_r_of = {32'd0, {2{ahead_end}}, 64'd0, stored_finend_r};
+  // Fill the versions of this side S, host first
+  assign end_s_of = {
+    32'd0,
+    64'd0,
+    {2{ahead_end}},
+    written_1[`ARD_WR_END_LSB+:32],
+    written_0[`ARD_WR_END_LSB+:32],
+    read_own[`ARD_WR_END_LSB+:32]
+  };
+  assign maxend_s_of = {
+    32'd0,
+    ahead_ack_limit,
+    ahead_end_limit,
+    written_1[`ARD_WR_MAXEND_LSB+:32],
+    written_0[`ARD_WR_MAXEND_LSB+:32],
+    read_own[`ARD_WR_MAXEND_LSB+:32]
+  };
+  assign maxwin_s_of = {
+    32'd0,
+    64'd0,
+    ahead_wins_min1,
+    written_1[`ARD_WR_MAXWIN_LSB+:32],
+    written_0[`ARD_WR_MAXWIN_LSB+:32],
+    read_own[`ARD_WR_MAXWIN_LSB+:32]
+  };
 
-  // Leave the stored slot of the other side's limit empty, as it depends on the side
-  assign maxend_r_of = {32'd0, ahead_end_limit, ahead_ack_limit, 32'd0};
+  // Fill the versions of the other side R
+  assign end_r_of = {
+    32'd0,
+    {2{ahead_end}},
+    64'd0,
+    written_0[`ARD_WR_END_LSB+:32],
+    written_1[`ARD_WR_END_LSB+:32],
+    read_other[`ARD_WR_END_LSB+:32]
+  };
+  assign maxend_r_of = {
+    32'd0,
+    ahead_end_limit,
+    ahead_ack_limit,
+    written_0[`ARD_WR_MAXEND_LSB+:32],
+    written_1[`ARD_WR_MAXEND_LSB+:32],
+    read_other[`ARD_WR_MAXEND_LSB+:32]
+  };
+  assign maxwin_r_of = {
+    32'd0,
+    ahead_wins_min1,
+    64'd0,
+    written_0[`ARD_WR_MAXWIN_LSB+:32],
+    written_1[`ARD_WR_MAXWIN_LSB+:32],
+    read_other[`ARD_WR_MAXWIN_LSB+:32]
+  };
+  assign finend_r_of = {
+    32'd0,
+    {2{ahead_end}},
+    64'd0,
+    written_0[`ARD_WR_FINEND_LSB+:32],
+    written_1[`ARD_WR_FINEND_LSB+:32],
+    read_other[`ARD_WR_FINEND_LSB+:32]
+  };
 
-  // Pick the version the operation one ahead writes
+  // Pick the stored version and the version the operation one ahead writes
+  wire [VERSIONS-1:0] stored_version;
   wire [VERSIONS-1:0] ahead_version;
 
-  assign ahead_version[V_STORED] = 1'b0;
+  assign stored_version[V_READ] = !written;
+  assign stored_version[V_WRITTEN_0] = written && !side;
+  assign stored_version[V_WRITTEN_1] = written && side;
+  assign stored_version[VERSIONS-1:STORED_VERSIONS] = {(VERSIONS - STORED_VERSIONS) {1'b0}};
+
+  assign ahead_version[STORED_VERSIONS-1:0] = {STORED_VERSIONS{1'b0}};
   assign ahead_version[V_SAME] = !ahead_host && ahead_same_side && !ahead_scale;
   assign ahead_version[V_SAME_NEW_SCALE] = !ahead_host && ahead_same_side && ahead_scale;
   assign ahead_version[V_OTHER] = !ahead_host && !ahead_same_side && !ahead_scale;
@@ -156,104 +222,131 @@ module ard_ftab_cmp (
     end
   endfunction
 
-  // Window checks on every version. The two-field checks are made with the stored value of
-  // one field and a version of the other, and with a version of both.
+  // Check every version of one field. The own window and limit are taken at the stored
+  // scale, at the scale two ahead and at the scale one ahead.
   wire [VERSIONS-1:0] check_1_of;
   wire [VERSIONS-1:0] check_3_of;
   wire [VERSIONS-1:0] end_grows_of;
   wire [VERSIONS-1:0] fin_acked_of;
   wire [VERSIONS-1:0] ack_is_s_end_of;
   wire [VERSIONS-1:0] ack_is_r_end_of;
-  wire [VERSIONS-1:0] check_2_end_stored;
-  wire [VERSIONS-1:0] check_2_maxwin_stored;
-  wire [VERSIONS-1:0] check_2_both;
-  wire [VERSIONS-1:0] check_4_end_stored;
-  wire [VERSIONS-1:0] check_4_maxwin_stored;
-  wire [VERSIONS-1:0] check_4_both;
-  wire [VERSIONS-1:0] win_grows_stored;
+  wire [VERSIONS-1:0] win_grows_own;
+  wire [VERSIONS-1:0] win_grows_own_new;
   wire [VERSIONS-1:0] win_grows_ahead;
-  wire [VERSIONS-1:0] maxend_grows_stored;
+  wire [VERSIONS-1:0] maxend_grows_own;
+  wire [VERSIONS-1:0] maxend_grows_own_new;
   wire [VERSIONS-1:0] maxend_grows_ahead;
 
-  genvar version;
+  genvar first;
+  genvar second;
 
   generate
-    for (version = 0; version < VERSIONS; version = version + 1) begin : g_version
-      wire [31:0] end_s = end_s_of[32*version+:32];
-      wire [31:0] maxend_s = maxend_s_of[32*version+:32];
-      wire [31:0] maxwin_s = maxwin_s_of[32*version+:32];
-      wire [31:0] end_r = end_r_of[32*version+:32];
-      wire [31:0] maxend_r = maxend_r_of[32*version+:32];
-      wire [31:0] maxwin_r = maxwin_r_of[32*version+:32];
-      wire [31:0] finend_r = finend_r_of[32*version+:32];
+    for (first = 0; first < VERSIONS; first = first + 1) begin : g_version
+      wire [31:0] end_s = end_s_of[32*first+:32];
+      wire [31:0] maxend_s = maxend_s_of[32*first+:32];
+      wire [31:0] maxwin_s = maxwin_s_of[32*first+:32];
+      wire [31:0] end_r = end_r_of[32*first+:32];
+      wire [31:0] maxend_r = maxend_r_of[32*first+:32];
+      wire [31:0] finend_r = finend_r_of[32*first+:32];
 
-      assign check_1_of[version] = earlier(seq_no, maxend_s) || seq_no == maxend_s;
-      assign check_3_of[version] = earlier(ack_no, end_r) || ack_no == end_r;
-      assign end_grows_of[version] = grows(seq_end, end_s);
-      assign fin_acked_of[version] = !earlier(ack_no, finend_r);
-      assign ack_is_s_end_of[version] = ack_no == end_s;
-      assign ack_is_r_end_of[version] = ack_no == end_r;
+      assign check_1_of[first] = earlier(seq_no, maxend_s) || seq_no == maxend_s;
+      assign check_3_of[first] = earlier(ack_no, end_r) || ack_no == end_r;
+      assign end_grows_of[first] = grows(seq_end, end_s);
+      assign fin_acked_of[first] = !earlier(ack_no, finend_r);
+      assign ack_is_s_end_of[first] = ack_no == end_s;
+      assign ack_is_r_end_of[first] = ack_no == end_r;
 
-      assign check_2_end_stored[version] = !sum_negative(seq_end, maxwin_r, stored_end_s);
-      assign check_2_maxwin_stored[version] = !sum_negative(seq_end, stored_maxwin_r, end_s);
-      assign check_2_both[version] = !sum_negative(seq_end, maxwin_r, end_s);
-
-      assign check_4_end_stored[version] = !sum_negative(
-          ack_no, maxwin_or_default(maxwin_s), stored_end_r
-      );
-      assign check_4_maxwin_stored[version] = !sum_negative(
-          ack_no, maxwin_or_default(stored_maxwin_s), end_r
-      );
-      assign check_4_both[version] = !sum_negative(ack_no, maxwin_or_default(maxwin_s), end_r);
-
-      assign win_grows_stored[version] = wins_stored > maxwin_s;
-      assign win_grows_ahead[version] = wins_ahead > maxwin_s;
-      assign maxend_grows_stored[version] = grows(ack_limit_stored, maxend_r);
-      assign maxend_grows_ahead[version] = grows(ack_limit_ahead, maxend_r);
+      assign win_grows_own[first] = wins[0+:32] > maxwin_s;
+      assign win_grows_own_new[first] = wins[32+:32] > maxwin_s;
+      assign win_grows_ahead[first] = wins[64+:32] > maxwin_s;
+      assign maxend_grows_own[first] = grows(ack_limit[0+:32], maxend_r);
+      assign maxend_grows_own_new[first] = grows(ack_limit[32+:32], maxend_r);
+      assign maxend_grows_ahead[first] = grows(ack_limit[64+:32], maxend_r);
     end
   endgenerate
 
-  // Compare both stored limits of the other side, so that the side only picks a result
-  wire [1:0] maxend_grows_side_0;
-  wire [1:0] maxend_grows_side_1;
+  // Check the pairs of two fields that can be picked, a stored version beside itself or
+  // beside a version written ahead, and a version written ahead beside itself. Pair
+  // first * VERSIONS + second takes the end of version first and the window of version
+  // second.
+  wire [VERSIONS*VERSIONS-1:0] check_2_pair;
+  wire [VERSIONS*VERSIONS-1:0] check_4_pair;
 
-  assign maxend_grows_side_0 = {
-    grows(ack_limit_ahead, stored_maxend_1), grows(ack_limit_stored, stored_maxend_1)
-  };
-  assign maxend_grows_side_1 = {
-    grows(ack_limit_ahead, stored_maxend_0), grows(ack_limit_stored, stored_maxend_0)
-  };
+  generate
+    for (first = 0; first < VERSIONS; first = first + 1) begin : g_first
+      for (second = 0; second < VERSIONS; second = second + 1) begin : g_second
+        if (first == second || (first < STORED_VERSIONS) != (second < STORED_VERSIONS)) begin : g_pair
+          assign check_2_pair[first*VERSIONS+second] = !sum_negative(
+              seq_end, maxwin_r_of[32*second+:32], end_s_of[32*first+:32]
+          );
+          assign check_4_pair[first*VERSIONS+second] = !sum_negative(
+              ack_no, maxwin_or_default(maxwin_s_of[32*second+:32]), end_r_of[32*first+:32]
+          );
+        end else begin : g_unused
+          assign check_2_pair[first*VERSIONS+second] = 1'b0;
+          assign check_4_pair[first*VERSIONS+second] = 1'b0;
+        end
+      end
+    end
+  endgenerate
 
-  // Pick the stored version and the one written ahead
-  assign check_1 = {|(check_1_of & ahead_version), check_1_of[V_STORED]};
-  assign check_3 = {|(check_3_of & ahead_version), check_3_of[V_STORED]};
-  assign end_grows = {|(end_grows_of & ahead_version), end_grows_of[V_STORED]};
-  assign fin_acked = {|(fin_acked_of & ahead_version), fin_acked_of[V_STORED]};
-  assign ack_is_s_end = {|(ack_is_s_end_of & ahead_version), ack_is_s_end_of[V_STORED]};
-  assign ack_is_r_end = {|(ack_is_r_end_of & ahead_version), ack_is_r_end_of[V_STORED]};
+  // Form the masks of the pairs
+  wire [VERSIONS*VERSIONS-1:0] both_stored;
+  wire [VERSIONS*VERSIONS-1:0] stored_first;
+  wire [VERSIONS*VERSIONS-1:0] ahead_first;
+  wire [VERSIONS*VERSIONS-1:0] both_ahead;
+
+  generate
+    for (first = 0; first < VERSIONS; first = first + 1) begin : g_mask_first
+      for (second = 0; second < VERSIONS; second = second + 1) begin : g_mask_second
+        assign both_stored[first*VERSIONS+second] = first == second && stored_version[first];
+        assign stored_first[first*VERSIONS+second] = stored_version[first] && ahead_version[second];
+        assign ahead_first[first*VERSIONS+second] = ahead_version[first] && stored_version[second];
+        assign both_ahead[first*VERSIONS+second] = first == second && ahead_version[first];
+      end
+    end
+  endgenerate
+
+  // Pick the own window and limit by the scale two ahead. The pick is written as masks, not
+  // as a choice, so that synthesis does not share one compare behind the late scale.
+  wire [VERSIONS-1:0] win_grows_stored_scale;
+  wire [VERSIONS-1:0] maxend_grows_stored_scale;
+
+  assign win_grows_stored_scale = (win_grows_own & {VERSIONS{!new_scale}}) |
+      (win_grows_own_new & {VERSIONS{new_scale}});
+  assign maxend_grows_stored_scale = (maxend_grows_own & {VERSIONS{!new_scale}}) |
+      (maxend_grows_own_new & {VERSIONS{new_scale}});
+
+  // Pick the results, stored version first
+  assign check_1 = {|(check_1_of & ahead_version), |(check_1_of & stored_version)};
+  assign check_3 = {|(check_3_of & ahead_version), |(check_3_of & stored_version)};
+  assign end_grows = {|(end_grows_of & ahead_version), |(end_grows_of & stored_version)};
+  assign fin_acked = {|(fin_acked_of & ahead_version), |(fin_acked_of & stored_version)};
+  assign ack_is_s_end = {|(ack_is_s_end_of & ahead_version), |(ack_is_s_end_of & stored_version)};
+  assign ack_is_r_end = {|(ack_is_r_end_of & ahead_version), |(ack_is_r_end_of & stored_version)};
   assign check_2 = {
-    |(check_2_both & ahead_version),
-    |(check_2_maxwin_stored & ahead_version),
-    |(check_2_end_stored & ahead_version),
-    check_2_end_stored[V_STORED]
+    |(check_2_pair & both_ahead),
+    |(check_2_pair & ahead_first),
+    |(check_2_pair & stored_first),
+    |(check_2_pair & both_stored)
   };
   assign check_4 = {
-    |(check_4_both & ahead_version),
-    |(check_4_maxwin_stored & ahead_version),
-    |(check_4_end_stored & ahead_version),
-    check_4_end_stored[V_STORED]
+    |(check_4_pair & both_ahead),
+    |(check_4_pair & ahead_first),
+    |(check_4_pair & stored_first),
+    |(check_4_pair & both_stored)
   };
   assign win_grows = {
     |(win_grows_ahead & ahead_version),
-    win_grows_ahead[V_STORED],
-    |(win_grows_stored & ahead_version),
-    win_grows_stored[V_STORED]
+    |(win_grows_ahead & stored_version),
+    |(win_grows_stored_scale & ahead_version),
+    |(win_grows_stored_scale & stored_version)
   };
   assign maxend_grows = {
     |(maxend_grows_ahead & ahead_version),
-    side ? maxend_grows_side_1[1] : maxend_grows_side_0[1],
-    |(maxend_grows_stored & ahead_version),
-    side ? maxend_grows_side_1[0] : maxend_grows_side_0[0]
+    |(maxend_grows_ahead & stored_version),
+    |(maxend_grows_stored_scale & ahead_version),
+    |(maxend_grows_stored_scale & stored_version)
   };
 
   // Find the liveness of the stored entry and of the one written two ahead, against every

@@ -363,6 +363,22 @@ module ard_ftab_fwd #(
     now_last_f3 <= &ctx_f2[C_NOW+:32];
   end
 
+  // Order the records read as {other side, own side} a stage early, so that the side does
+  // not steer the operands of the window checks
+  reg [2*`ARD_WR_W-1:0] read_records_f4;
+
+  always @(posedge aclk) begin
+    if (ctx_f3[C_DIR]) begin
+      read_records_f4 <= {
+        cand_entry_f3[`ARD_FE_WR0_LSB+:`ARD_WR_W], cand_entry_f3[`ARD_FE_WR1_LSB+:`ARD_WR_W]
+      };
+    end else begin
+      read_records_f4 <= {
+        cand_entry_f3[`ARD_FE_WR1_LSB+:`ARD_WR_W], cand_entry_f3[`ARD_FE_WR0_LSB+:`ARD_WR_W]
+      };
+    end
+  end
+
   reg [IMG_W-1:0] images_f4;
   reg [SLOTS-1:0] key_equal_f4;
   reg [SLOTS-1:0] live_f4;
@@ -489,31 +505,7 @@ module ard_ftab_fwd #(
   assign one_ahead_scale = rel_u[R_CEQ1] && (wb_created || wb_host ||
       (wb_updated && wb_wr_scale[ctx_u[C_DIR]]));
 
-  // Window and age checks on the records of this side and the other
-  // verilator lint_off UNUSEDSIGNAL
-  wire [`ARD_WR_W-1:0] rec_0_f4;
-  wire [`ARD_WR_W-1:0] rec_1_f4;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [         31:0] end_s_f4;
-  wire [         31:0] maxend_s_f4;
-  wire [         31:0] maxwin_s_f4;
-  wire [         31:0] end_r_f4;
-  wire [         31:0] maxwin_r_f4;
-  wire [         31:0] finend_r_f4;
-
-  assign rec_0_f4 = cand_entry_f4_fix[`ARD_FE_WR0_LSB+:`ARD_WR_W];
-  assign rec_1_f4 = cand_entry_f4_fix[`ARD_FE_WR1_LSB+:`ARD_WR_W];
-  assign end_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_END_LSB+:32] : rec_0_f4[`ARD_WR_END_LSB+:32];
-  assign maxend_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_MAXEND_LSB+:32] :
-      rec_0_f4[`ARD_WR_MAXEND_LSB+:32];
-  assign maxwin_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_MAXWIN_LSB+:32] :
-      rec_0_f4[`ARD_WR_MAXWIN_LSB+:32];
-  assign end_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_END_LSB+:32] : rec_1_f4[`ARD_WR_END_LSB+:32];
-  assign maxwin_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_MAXWIN_LSB+:32] :
-      rec_1_f4[`ARD_WR_MAXWIN_LSB+:32];
-  assign finend_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_FINEND_LSB+:32] :
-      rec_1_f4[`ARD_WR_FINEND_LSB+:32];
-
+  // Window and age checks
   wire [     1:0] check_1_f4;
   wire [     3:0] check_2_f4;
   wire [     1:0] check_3_f4;
@@ -530,27 +522,20 @@ module ard_ftab_fwd #(
   wire            tmo_ge2_f4;
 
   ard_ftab_cmp u_cmp (
-      .stored_end_s       (end_s_f4),
-      .stored_maxend_s    (maxend_s_f4),
-      .stored_maxwin_s    (maxwin_s_f4),
-      .stored_end_r       (end_r_f4),
-      .stored_maxend_0    (rec_0_f4[`ARD_WR_MAXEND_LSB+:32]),
-      .stored_maxend_1    (rec_1_f4[`ARD_WR_MAXEND_LSB+:32]),
-      .stored_maxwin_r    (maxwin_r_f4),
-      .stored_finend_r    (finend_r_f4),
+      .read_records       (read_records_f4),
+      .written_records    (wb_entry[`ARD_FE_WR0_LSB+:2*`ARD_WR_W]),
+      .written            (two_ahead_wrote),
       .stored_seen        (cand_entry_f4[`ARD_FE_SEEN_LSB+:32]),
       .stored_tmo         (cand_entry_f4[`ARD_FE_TMO_LSB+:32]),
-      .written            (two_ahead_wrote),
       .written_seen       (wb_entry[`ARD_FE_SEEN_LSB+:32]),
       .written_tmo        (wb_entry[`ARD_FE_TMO_LSB+:32]),
       .side               (ctx_f4[C_DIR]),
       .seq_no             (ctx_f4[C_SEQ+:32]),
       .ack_no             (ctx_f4[C_ACKNO+:32]),
       .seq_end            (ctx_f4[C_END+:32]),
-      .wins_stored        (wins_f4_sel[0+:32]),
-      .wins_ahead         (wins_f4_sel[32+:32]),
-      .ack_limit_stored   (ack_limit_f4_sel[0+:32]),
-      .ack_limit_ahead    (ack_limit_f4_sel[32+:32]),
+      .wins               (wins_f4),
+      .ack_limit          (ack_limit_f4),
+      .new_scale          (two_ahead_scale),
       .ahead_same_side    (rel_f4[R_SIDE1]),
       .ahead_host         (ctx_u[C_INS]),
       .ahead_scale        (one_ahead_scale),
