@@ -15,6 +15,7 @@ module ard_ftab_cand #(
     input wire        side,
     input wire        syn,
     input wire [15:0] win,
+    input wire        win_zero,
     input wire [31:0] seq_end,
     input wire [31:0] ack_no,
 
@@ -64,7 +65,7 @@ module ard_ftab_cand #(
   always @* begin
     for (shift = 0; shift < 16; shift = shift + 1) begin
       scaled[shift] = {16'd0, win} << shift;
-      scaled_min1[shift] = scaled[shift] | {31'd0, win == 16'd0};
+      scaled_min1[shift] = scaled[shift] | {31'd0, win_zero};
       scaled_end[shift] = seq_end + scaled_min1[shift];
       scaled_ack[shift] = ack_no + scaled[shift];
     end

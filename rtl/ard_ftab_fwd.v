@@ -299,6 +299,13 @@ module ard_ftab_fwd #(
   assign scale_two_ahead = ctx_u[C_INS] ? 4'd14 : (rel_f3[R_SIDE2] ? ctx_u[C_SC+:4] : 4'd0);
   assign scale_one_ahead = ctx_f4[C_INS] ? 4'd14 : (rel_f3[R_SIDE1] ? ctx_f4[C_SC+:4] : 4'd0);
 
+  // Flag a zero window a stage early, so that no compare sits before the window sums
+  reg win_zero_f2;
+
+  always @(posedge aclk) begin
+    win_zero_f2 <= ctx_f1[C_WIN+:16] == 16'd0;
+  end
+
   ard_ftab_cand #(
       .WAYS(WAYS)
   ) u_cand (
@@ -309,6 +316,7 @@ module ard_ftab_fwd #(
       .side           (ctx_f3[C_DIR]),
       .syn            (ctx_f3[C_SYN]),
       .win            (ctx_f2[C_WIN+:16]),
+      .win_zero       (win_zero_f2),
       .seq_end        (ctx_f2[C_END+:32]),
       .ack_no         (ctx_f2[C_ACKNO+:32]),
       .scale_two_ahead(scale_two_ahead),
