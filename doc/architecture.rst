@@ -352,24 +352,29 @@ runs at reduced sizes and is described in the known issues.
      - Cells
      - Area
    * - ``make synth``
-     - -200.2 ps
-     - -0.34 ns
-     - 7
-     - 1,427,495
+     - +51.5 ps
+     - 0
+     - 0
+     - 1,423,488
      - 2.52 mm2, 3,330 macros
    * - ``make syn-ftab``
-     - -114.4 ps
-     - -1.30 ns
-     - 33
-     - 440,834
+     - -240.1 ps
+     - -44.3 ns
+     - 350
+     - 446,090
      - 0.069 mm2
 
-These are the figures of this revision. In ``make synth`` the worst
-paths are the flow table's window checks of the stage before the update
-loop (``rel_f4`` to ``check_1_u``) and the IPv6 extension-header walk of
-a parser (``p3_onehot_reg`` to ``l4_index_out``). The best run met the
-clock with +79.6 ps, and the margins move by some 100 ps between runs
-with unrelated changes, as the known issues describe.
+These are the figures of this revision. ``make synth`` meets the clock.
+Its worst paths are the header stage of the port 1 parser
+(``in_keep_reg`` to ``a1_ipv6_reg``, +51.5 ps), the IPv6
+extension-header walk of the port 0 parser (+60.6 ps) and the
+candidate's window sums in the flow table (``ctx_f2`` to
+``scaled_end_reg``, +71.4 ps). The flow table's window checks and its
+update loop keep more than 200 ps. ``make syn-ftab`` misses in the
+update loop (``wb_scan`` to ``wb_entry``), whose logic this revision
+does not change, and by 37.6 ps in the candidate's window sums. The
+margins move by some 100 ps between runs with unrelated changes, as the
+known issues describe.
 
 That synthesis builds an adder as a ripple chain unless its path is
 critical, so the pipeline is arranged for it. Every stage holds at most
@@ -380,7 +385,16 @@ RAM data and from both write-back images, with the upper 16 bits
 formed for both carries, because the RAM data arrive late through the
 row select of the macro tiles. A late select picks among
 finished compares rather than among operands, and three-operand sums
-are added in carry-save form. The write-back merge reads its own copies of the
+are added in carry-save form. The window checks are made on every
+version of the entry that the update stage can see: as read, as the
+operation two ahead wrote it with either side as the own side, and as
+the operation one ahead may write it from either side, with either
+scale, or as a host. The side, the write two ahead and the relation and
+scale of the operation one ahead then pick only one-bit results. The
+records read are put in side order a stage early, and the own window
+and limit are compared at each scale they can take. A zero window is
+flagged a stage before the window sums, so that no compare precedes
+their carry chains. The write-back merge reads its own copies of the
 written way and entry, because their fan-out over every way of the
 image would otherwise slow the copies that the loop reads.
 
