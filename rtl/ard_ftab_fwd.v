@@ -299,6 +299,13 @@ module ard_ftab_fwd #(
   assign scale_two_ahead = ctx_u[C_INS] ? 4'd14 : (rel_f3[R_SIDE2] ? ctx_u[C_SC+:4] : 4'd0);
   assign scale_one_ahead = ctx_f4[C_INS] ? 4'd14 : (rel_f3[R_SIDE1] ? ctx_f4[C_SC+:4] : 4'd0);
 
+  // Flag a zero window a stage early, so that no compare sits before the window sums
+  reg win_zero_f2;
+
+  always @(posedge aclk) begin
+    win_zero_f2 <= ctx_f1[C_WIN+:16] == 16'd0;
+  end
+
   ard_ftab_cand #(
       .WAYS(WAYS)
   ) u_cand (
@@ -309,6 +316,7 @@ module ard_ftab_fwd #(
       .side           (ctx_f3[C_DIR]),
       .syn            (ctx_f3[C_SYN]),
       .win            (ctx_f2[C_WIN+:16]),
+      .win_zero       (win_zero_f2),
       .seq_end        (ctx_f2[C_END+:32]),
       .ack_no         (ctx_f2[C_ACKNO+:32]),
       .scale_two_ahead(scale_two_ahead),
@@ -361,6 +369,22 @@ module ard_ftab_fwd #(
 
   always @(posedge aclk) begin
     now_last_f3 <= &ctx_f2[C_NOW+:32];
+  end
+
+  // Order the records read as {other side, own side} a stage early, so that the side does
+  // not steer the operands of the window checks
+  reg [2*`ARD_WR_W-1:0] read_records_f4;
+
+  always @(posedge aclk) begin
+    if (ctx_f3[C_DIR]) begin
+      read_records_f4 <= {
+        cand_entry_f3[`ARD_FE_WR0_LSB+:`ARD_WR_W], cand_entry_f3[`ARD_FE_WR1_LSB+:`ARD_WR_W]
+      };
+    end else begin
+      read_records_f4 <= {
+        cand_entry_f3[`ARD_FE_WR1_LSB+:`ARD_WR_W], cand_entry_f3[`ARD_FE_WR0_LSB+:`ARD_WR_W]
+      };
+    end
   end
 
   reg [IMG_W-1:0] images_f4;
@@ -483,43 +507,13 @@ module ard_ftab_fwd #(
     ack_limit_f4[64+:32], two_ahead_scale ? ack_limit_f4[32+:32] : ack_limit_f4[0+:32]
   };
 
-  // Values the operation one ahead may write, with its scale settled by the write before it
-  wire        one_ahead_scale;
-  wire [31:0] one_ahead_wins_min1;
-  wire [31:0] one_ahead_end_limit;
-  wire [31:0] one_ahead_ack_limit;
+  // Scale of the operation one ahead, as the write before it settles it
+  wire one_ahead_scale;
 
   assign one_ahead_scale = rel_u[R_CEQ1] && (wb_created || wb_host ||
       (wb_updated && wb_wr_scale[ctx_u[C_DIR]]));
-  assign one_ahead_wins_min1 = one_ahead_scale ? wins_min1_u[32+:32] : wins_min1_u[0+:32];
-  assign one_ahead_end_limit = one_ahead_scale ? end_limit_u[32+:32] : end_limit_u[0+:32];
-  assign one_ahead_ack_limit = one_ahead_scale ? ack_limit_u[32+:32] : ack_limit_u[0+:32];
 
-  // Window and age checks on the records of this side and the other
-  // verilator lint_off UNUSEDSIGNAL
-  wire [`ARD_WR_W-1:0] rec_0_f4;
-  wire [`ARD_WR_W-1:0] rec_1_f4;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [         31:0] end_s_f4;
-  wire [         31:0] maxend_s_f4;
-  wire [         31:0] maxwin_s_f4;
-  wire [         31:0] end_r_f4;
-  wire [         31:0] maxwin_r_f4;
-  wire [         31:0] finend_r_f4;
-
-  assign rec_0_f4 = cand_entry_f4_fix[`ARD_FE_WR0_LSB+:`ARD_WR_W];
-  assign rec_1_f4 = cand_entry_f4_fix[`ARD_FE_WR1_LSB+:`ARD_WR_W];
-  assign end_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_END_LSB+:32] : rec_0_f4[`ARD_WR_END_LSB+:32];
-  assign maxend_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_MAXEND_LSB+:32] :
-      rec_0_f4[`ARD_WR_MAXEND_LSB+:32];
-  assign maxwin_s_f4 = ctx_f4[C_DIR] ? rec_1_f4[`ARD_WR_MAXWIN_LSB+:32] :
-      rec_0_f4[`ARD_WR_MAXWIN_LSB+:32];
-  assign end_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_END_LSB+:32] : rec_1_f4[`ARD_WR_END_LSB+:32];
-  assign maxwin_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_MAXWIN_LSB+:32] :
-      rec_1_f4[`ARD_WR_MAXWIN_LSB+:32];
-  assign finend_r_f4 = ctx_f4[C_DIR] ? rec_0_f4[`ARD_WR_FINEND_LSB+:32] :
-      rec_1_f4[`ARD_WR_FINEND_LSB+:32];
-
+  // Window and age checks
   wire [     1:0] check_1_f4;
   wire [     3:0] check_2_f4;
   wire [     1:0] check_3_f4;
@@ -536,33 +530,27 @@ module ard_ftab_fwd #(
   wire            tmo_ge2_f4;
 
   ard_ftab_cmp u_cmp (
-      .stored_end_s       (end_s_f4),
-      .stored_maxend_s    (maxend_s_f4),
-      .stored_maxwin_s    (maxwin_s_f4),
-      .stored_end_r       (end_r_f4),
-      .stored_maxend_0    (rec_0_f4[`ARD_WR_MAXEND_LSB+:32]),
-      .stored_maxend_1    (rec_1_f4[`ARD_WR_MAXEND_LSB+:32]),
-      .stored_maxwin_r    (maxwin_r_f4),
-      .stored_finend_r    (finend_r_f4),
+      .read_records       (read_records_f4),
+      .written_records    (wb_entry[`ARD_FE_WR0_LSB+:2*`ARD_WR_W]),
+      .written            (two_ahead_wrote),
       .stored_seen        (cand_entry_f4[`ARD_FE_SEEN_LSB+:32]),
       .stored_tmo         (cand_entry_f4[`ARD_FE_TMO_LSB+:32]),
-      .written            (two_ahead_wrote),
       .written_seen       (wb_entry[`ARD_FE_SEEN_LSB+:32]),
       .written_tmo        (wb_entry[`ARD_FE_TMO_LSB+:32]),
       .side               (ctx_f4[C_DIR]),
       .seq_no             (ctx_f4[C_SEQ+:32]),
       .ack_no             (ctx_f4[C_ACKNO+:32]),
       .seq_end            (ctx_f4[C_END+:32]),
-      .wins_stored        (wins_f4_sel[0+:32]),
-      .wins_ahead         (wins_f4_sel[32+:32]),
-      .ack_limit_stored   (ack_limit_f4_sel[0+:32]),
-      .ack_limit_ahead    (ack_limit_f4_sel[32+:32]),
+      .wins               (wins_f4),
+      .ack_limit          (ack_limit_f4),
+      .new_scale          (two_ahead_scale),
       .ahead_same_side    (rel_f4[R_SIDE1]),
       .ahead_host         (ctx_u[C_INS]),
+      .ahead_scale        (one_ahead_scale),
       .ahead_end          (ctx_u[C_END+:32]),
-      .ahead_wins_min1    (one_ahead_wins_min1),
-      .ahead_end_limit    (one_ahead_end_limit),
-      .ahead_ack_limit    (one_ahead_ack_limit),
+      .ahead_wins_min1    (wins_min1_u),
+      .ahead_end_limit    (end_limit_u),
+      .ahead_ack_limit    (ack_limit_u),
       .now                (ctx_f4[C_NOW+:32]),
       .now_next           (now_next_f4),
       .timeout_margin     (timeout_margin_f4),
