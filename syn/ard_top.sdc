@@ -1,9 +1,13 @@
 # Ardabil-SPC top constraints, times in picoseconds
 
-# Clock
+# Clocks
+# The port delays are given against a virtual copy of aclk with no source,
+# so that a layout can move it to the clock tree's insertion delay. Until
+# then both clocks are ideal and time the ports as aclk itself would.
 create_clock -name aclk -period 2222 [get_ports aclk]
-set_clock_uncertainty -setup 60 [get_clocks aclk]
-set_clock_uncertainty -hold 20 [get_clocks aclk]
+create_clock -name aclk_virtual -period 2222
+set_clock_uncertainty -setup 60 [get_clocks {aclk aclk_virtual}]
+set_clock_uncertainty -hold 20 [get_clocks {aclk aclk_virtual}]
 
 # Port groups
 set stream_in [get_ports {s_axis0_tdata* s_axis0_tkeep* s_axis0_tlast s_axis0_tuser s_axis0_tvalid s_axis1_tdata* s_axis1_tkeep* s_axis1_tlast s_axis1_tuser s_axis1_tvalid}]
@@ -17,36 +21,36 @@ set axil_out [get_ports {s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvali
 # Packet streams
 # The MACs launch and capture these beats from their own registers next to
 # the block, so a quarter of the period is left to the wires on each side.
-set_input_delay -clock aclk -max 550 $stream_in
-set_input_delay -clock aclk -min 50 $stream_in
-set_output_delay -clock aclk -max 550 $stream_ready
-set_output_delay -clock aclk -min 0 $stream_ready
-set_output_delay -clock aclk -max 550 $stream_out
-set_output_delay -clock aclk -min 0 $stream_out
+set_input_delay -clock aclk_virtual -max 550 $stream_in
+set_input_delay -clock aclk_virtual -min 50 $stream_in
+set_output_delay -clock aclk_virtual -max 550 $stream_ready
+set_output_delay -clock aclk_virtual -min 0 $stream_ready
+set_output_delay -clock aclk_virtual -max 550 $stream_out
+set_output_delay -clock aclk_virtual -min 0 $stream_out
 
 # Log stream
-set_output_delay -clock aclk -max 550 $log_out
-set_output_delay -clock aclk -min 0 $log_out
-set_input_delay -clock aclk -max 550 $log_ready
-set_input_delay -clock aclk -min 50 $log_ready
+set_output_delay -clock aclk_virtual -max 550 $log_out
+set_output_delay -clock aclk_virtual -min 0 $log_out
+set_input_delay -clock aclk_virtual -max 550 $log_ready
+set_input_delay -clock aclk_virtual -min 50 $log_ready
 
 # Control port
 # The AXI4-Lite interconnect decodes in front of the block, so its inputs
 # arrive later than the stream beats.
-set_input_delay -clock aclk -max 800 $axil_in
-set_input_delay -clock aclk -min 50 $axil_in
-set_output_delay -clock aclk -max 800 $axil_out
-set_output_delay -clock aclk -min 0 $axil_out
+set_input_delay -clock aclk_virtual -max 800 $axil_in
+set_input_delay -clock aclk_virtual -min 50 $axil_in
+set_output_delay -clock aclk_virtual -max 800 $axil_out
+set_output_delay -clock aclk_virtual -min 0 $axil_out
 
 # Interrupt
-set_output_delay -clock aclk -max 800 [get_ports irq]
-set_output_delay -clock aclk -min 0 [get_ports irq]
+set_output_delay -clock aclk_virtual -max 800 [get_ports irq]
+set_output_delay -clock aclk_virtual -min 0 [get_ports irq]
 
 # Reset
 # The synchronous reset fans out to every control register on one net that
 # is not buffered before placement, so only data pins are timed here and
 # the path from aresetn is false. A layout step that has buffered the net
 # can time it by removing this exception with unset_path_exceptions.
-set_input_delay -clock aclk -max 550 [get_ports aresetn]
-set_input_delay -clock aclk -min 50 [get_ports aresetn]
+set_input_delay -clock aclk_virtual -max 550 [get_ports aresetn]
+set_input_delay -clock aclk_virtual -min 50 [get_ports aresetn]
 set_false_path -from [get_ports aresetn]
