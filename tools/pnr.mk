@@ -50,6 +50,12 @@ pnr-synth:
 	@grep -E "FLOW-04[0-9]|^worst slack" $(PNR_BUILD)/synth/synth.log | sed 's/^/    /'
 	@test -s $(PNR_NETLIST) || { echo "pnr-synth: no netlist"; exit 1; }
 
+# Keep the virtual clock of the port delays aligned to the clock tree at
+# every step. Without it the ports are timed against an ideal clock while
+# the registers see the tree's insertion delay, and hold repair pads every
+# input path by that delay.
+PNR_ALIGN_VIRTUAL_CLOCKS ?= 1
+
 # The stock flow from the netlist to GDS, every stage redone. It runs
 # without the project's make options, whose parallel jobs it does not need.
 pnr-flow: pnr-synth
@@ -57,7 +63,8 @@ pnr-flow: pnr-synth
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr-flow: missing $(LAYPNR)"; exit 1; }
 	@rm -rf $(PNR_BUILD)/flow && mkdir -p $(PNR_BUILD)/flow
 	@echo "pnr-flow: placing and routing $(PNR_NICKNAME) on $(PNR_CORES) cores, log in $(PNR_BUILD)/flow/flow.log"
-	cd $(PNR_BUILD)/flow && TMPDIR=/tmp env -u MAKEFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_BUILD)/flow && TMPDIR=/tmp PNR_ALIGN_VIRTUAL_CLOCKS=$(PNR_ALIGN_VIRTUAL_CLOCKS) \
+	  env -u MAKEFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
 	  NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
