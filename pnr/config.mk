@@ -37,7 +37,9 @@ export PLACE_DENSITY = 0.55
 export GPL_TIMING_DRIVEN = 0
 
 # Timing repair
-export HOLD_SLACK_MARGIN = 10
+# The hold uncertainty of the constraints is the only hold margin, because
+# a further one here would pad the many register paths that just meet.
+export HOLD_SLACK_MARGIN = 0
 export SETUP_SLACK_MARGIN = 0
 
 # Record the sign-off figures at the end
