@@ -50,22 +50,26 @@ pnr-synth:
 	@grep -E "FLOW-04[0-9]|^worst slack" $(PNR_BUILD)/synth/synth.log | sed 's/^/    /'
 	@test -s $(PNR_NETLIST) || { echo "pnr-synth: no netlist"; exit 1; }
 
-# Keep the virtual clock of the port delays aligned to the clock tree at
-# every step. Without it the ports are timed against an ideal clock while
-# the registers see the tree's insertion delay, and hold repair pads every
-# input path by that delay.
-PNR_ALIGN_VIRTUAL_CLOCKS ?= 1
+# Keep the virtual clock of the port delays aligned to the clock tree in
+# every step that times the tree. Without it the ports are timed against an
+# ideal clock while the registers see the tree's insertion delay, and hold
+# repair pads every input path by that delay. The router's own flow
+# variable for this is not read when the stock flow starts each step, so a
+# hook of each step sets it.
+PNR_ALIGN_HOOK := $(PNR_ROOT)/tools/pnr_align_clocks.tcl
+PNR_ALIGN_STEPS := CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
+PNR_ALIGN_SETTINGS := $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_HOOK))
 
 # The stock flow from the netlist to GDS, every stage redone. It runs
 # without the project's make options, whose parallel jobs it does not need.
 pnr-flow: pnr-synth
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr-flow: FLOW_HOME is not set"; exit 1; }
+	@test -f $(PNR_ALIGN_HOOK) || { echo "pnr-flow: missing $(PNR_ALIGN_HOOK)"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr-flow: missing $(LAYPNR)"; exit 1; }
 	@rm -rf $(PNR_BUILD)/flow && mkdir -p $(PNR_BUILD)/flow
 	@echo "pnr-flow: placing and routing $(PNR_NICKNAME) on $(PNR_CORES) cores, log in $(PNR_BUILD)/flow/flow.log"
-	cd $(PNR_BUILD)/flow && TMPDIR=/tmp PNR_ALIGN_VIRTUAL_CLOCKS=$(PNR_ALIGN_VIRTUAL_CLOCKS) \
-	  env -u MAKEFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(PNR_CONFIG) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	cd $(PNR_BUILD)/flow && TMPDIR=/tmp env -u MAKEFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) OPENROAD_EXE=$$(command -v $(LAYPNR)) $(PNR_ALIGN_SETTINGS) \
 	  NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 
