@@ -27,6 +27,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# Spread the pins over the sides of io.tcl, half a micron apart at least
+export IO_CONSTRAINTS = $(PNR_DIR)/io.tcl
+export PLACE_PINS_ARGS = -min_distance 0.5
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
