@@ -27,6 +27,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# Spread the pins over the sides of io.tcl, half a micron apart at least
+export IO_CONSTRAINTS = $(PNR_DIR)/io.tcl
+export PLACE_PINS_ARGS = -min_distance 0.5
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -37,7 +40,9 @@ export PLACE_DENSITY = 0.55
 export GPL_TIMING_DRIVEN = 0
 
 # Timing repair
-export HOLD_SLACK_MARGIN = 10
+# The hold uncertainty of the constraints is the only hold margin, because
+# a further one here would pad the many register paths that just meet.
+export HOLD_SLACK_MARGIN = 0
 export SETUP_SLACK_MARGIN = 0
 
 # Record the sign-off figures at the end
