@@ -69,6 +69,13 @@ Tests
    * - ``review_*``
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
+   * - ``review_tblread``
+     - Table read commands on both banks while both ports run at line
+       rate. Every entry that a packet key reads in the active bank (label
+       nodes along both lanes, phase 0 classes, crosses and class counts)
+       and patterns written to the first and last entries of eleven tables
+       of the shadow bank must read back as the model holds them, and every
+       packet must keep its verdict
    * - ``review_stats``
      - Statistics events that meet in one cycle: log records of both
        ports discarded in the same cycle while ``m_axis_log_tready`` is
@@ -355,7 +362,7 @@ Features
      - ``smoke``, ``ovlctl``, ``refuse``
      - ``cp_axil_write_slverr``, ``cp_axil_read_slverr``
    * - Table window
-     - ``ovlctl``, ``refuse``, ``rules``
+     - ``ovlctl``, ``refuse``, ``rules``, ``review_tblread``
      - ``cp_tbl_refused_commit``, ``cp_tbl_refused_active``,
        ``cp_tbl_stall``
    * - Commands and completions
