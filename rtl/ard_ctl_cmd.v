@@ -65,6 +65,19 @@ module ard_ctl_cmd (
   localparam CMD_WORDS = 13;
   localparam CPL_WORDS = 5;
 
+  // Argument fields, as bit offsets into the staged words
+  localparam ARG_SRC_LSB = 0;
+  localparam ARG_DST_LSB = 32 * 4;
+  localparam ARG_SPORT_LSB = 32 * 8;
+  localparam ARG_DPORT_LSB = 32 * 8 + 16;
+  localparam ARG_PROTO_LSB = 32 * 9;
+  localparam ARG_FAM_BIT = 32 * 9 + 8;
+  localparam ARG_STATE_LSB = 32 * 10;
+  localparam ARG_TIMEOUT_LSB = 32 * 11;
+  localparam ARG_RULE_LSB = 32 * 12;
+  localparam ARG_REVAL_BIT = 32 * 12 + 16;
+  localparam ARG_ALL_BIT = 32 * 12 + 17;
+
   localparam FIFO_DEPTH = 8;
   localparam FIFO_ADDR_W = 3;
   localparam SEQ_W = 8;
@@ -210,16 +223,17 @@ module ard_ctl_cmd (
 
   // Pack the opcode and arguments
   assign cmd_entry = {
-    cmd_data_reg[32*12+17],
-    cmd_data_reg[32*12+16],
-    cmd_data_reg[32*12+:`ARD_RULE_W],
-    cmd_data_reg[32*11+:32],
-    cmd_data_reg[32*10+:`ARD_ST_W],
-    cmd_data_reg[32*9+8],
-    cmd_data_reg[32*9+:8],
-    cmd_data_reg[32*8+:32],
-    cmd_data_reg[32*4+:`ARD_ADDR_W],
-    cmd_data_reg[0+:`ARD_ADDR_W],
+    cmd_data_reg[ARG_ALL_BIT],
+    cmd_data_reg[ARG_REVAL_BIT],
+    cmd_data_reg[ARG_RULE_LSB+:`ARD_RULE_W],
+    cmd_data_reg[ARG_TIMEOUT_LSB+:32],
+    cmd_data_reg[ARG_STATE_LSB+:`ARD_ST_W],
+    cmd_data_reg[ARG_FAM_BIT],
+    cmd_data_reg[ARG_PROTO_LSB+:8],
+    cmd_data_reg[ARG_DPORT_LSB+:16],
+    cmd_data_reg[ARG_SPORT_LSB+:16],
+    cmd_data_reg[ARG_DST_LSB+:`ARD_ADDR_W],
+    cmd_data_reg[ARG_SRC_LSB+:`ARD_ADDR_W],
     seq_reg,
     wr_data[`ARD_CMD_W-1:0]
   };

@@ -38,6 +38,10 @@ module ard_ctl_tbl (
   localparam [9:0] WORD_CMD = 10'h023;
   localparam [9:0] WORD_DATA = 10'h040;
 
+  // TBL_SEL fields
+  localparam SEL_TABLE_LSB = 0;
+  localparam SEL_BANK_BIT = 8;
+
   localparam STAGE_WORDS = 64;
   localparam STAGE_W = 32 * STAGE_WORDS;
   localparam COUNT_W = 18;
@@ -119,8 +123,8 @@ module ard_ctl_tbl (
     end else if (wr_take) begin
       case (wr_word)
         WORD_SEL: begin
-          sel_table_reg <= wr_data[3:0];
-          sel_bank_reg  <= wr_data[8];
+          sel_table_reg <= wr_data[SEL_TABLE_LSB+:`ARD_TBL_W];
+          sel_bank_reg  <= wr_data[SEL_BANK_BIT];
         end
         WORD_ADDR: addr_reg <= wr_data[`ARD_TBL_ADDR_W-1:0];
         WORD_COUNT: count_reg <= wr_data[COUNT_W-1:0];
@@ -182,7 +186,10 @@ module ard_ctl_tbl (
   always @(*) begin
     rd_data = 32'd0;
     case (rd_word)
-      WORD_SEL:   rd_data = {23'd0, sel_bank_reg, 4'd0, sel_table_reg};
+      WORD_SEL: begin
+        rd_data[SEL_TABLE_LSB+:`ARD_TBL_W] = sel_table_reg;
+        rd_data[SEL_BANK_BIT] = sel_bank_reg;
+      end
       WORD_ADDR:  rd_data = {{(32 - `ARD_TBL_ADDR_W) {1'b0}}, addr_reg};
       WORD_COUNT: rd_data = {{(32 - COUNT_W) {1'b0}}, count_reg};
       default: begin
