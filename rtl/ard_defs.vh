@@ -153,6 +153,7 @@
 // Rule identifiers
 `define ARD_RULE_W            13
 `define ARD_RFC_RULES         4096
+`define ARD_RFC_RULE_W        12
 `define ARD_OVL_RULES         256
 `define ARD_OVL_BASE          13'd4096
 `define ARD_RULE_NONE         13'd8191

@@ -11,10 +11,10 @@ module ard_ovl #(
     input wire                  op_valid,
     input wire [`ARD_OPB_W-1:0] op_data,
 
-    input wire                  rfc_valid,
-    input wire                  rfc_match,
-    input wire [`ARD_ACT_W-1:0] rfc_action,
-    input wire [          11:0] rfc_rule,
+    input wire                       rfc_valid,
+    input wire                       rfc_match,
+    input wire [     `ARD_ACT_W-1:0] rfc_action,
+    input wire [`ARD_RFC_RULE_W-1:0] rfc_rule,
 
     input wire [`ARD_ACT_W-1:0] default_action,
 
@@ -31,7 +31,7 @@ module ard_ovl #(
 
   localparam SLOTS = `ARD_OVL_RULES;
   localparam IDX_W = `ARD_OVL_IDX_W;
-  localparam PRIO_W = 12;
+  localparam PRIO_W = `ARD_RFC_RULE_W;
 
   // Minimum tree candidate: {valid, prio, action, slot}
   localparam CAND_SLOT_LSB = 0;
@@ -102,7 +102,9 @@ module ard_ovl #(
   reg  [               CAND_W-1:0] merge_winner_reg;
   reg                              merge_rfc_hit_reg;
   reg  [           `ARD_ACT_W-1:0] merge_rfc_action_reg;
-  reg  [                     11:0] merge_rfc_rule_reg;
+  reg  [      `ARD_RFC_RULE_W-1:0] merge_rfc_rule_reg;
+  wire [          `ARD_RULE_W-1:0] ovl_rule_id;
+  wire [          `ARD_RULE_W-1:0] rfc_rule_id;
   wire                             ovl_wins;
   wire                             rfc_wins;
   reg                              cls_valid_reg;
@@ -266,6 +268,9 @@ module ard_ovl #(
 
   // Merge with the RFC result. An overlay rule of priority p ranks just
   // before RFC rule p.
+  assign ovl_rule_id = `ARD_OVL_BASE +
+      {{(`ARD_RULE_W - IDX_W) {1'b0}}, merge_winner_reg[CAND_SLOT_LSB+:IDX_W]};
+  assign rfc_rule_id = {{(`ARD_RULE_W - `ARD_RFC_RULE_W) {1'b0}}, merge_rfc_rule_reg};
   assign ovl_wins = merge_winner_reg[CAND_VALID_BIT] &&
       (!merge_rfc_hit_reg || merge_winner_reg[CAND_PRIO_LSB+:PRIO_W] <= merge_rfc_rule_reg);
   assign rfc_wins = merge_rfc_hit_reg && !ovl_wins;
@@ -275,8 +280,7 @@ module ard_ovl #(
       ovl_wins ? merge_winner_reg[CAND_ACT_LSB+:`ARD_ACT_W] :
       rfc_wins ? merge_rfc_action_reg : default_action;
   assign cls_data_next[`ARD_CLS_RULE_LSB+:`ARD_RULE_W] =
-      ovl_wins ? `ARD_OVL_BASE + {5'd0, merge_winner_reg[CAND_SLOT_LSB+:IDX_W]} :
-      rfc_wins ? {1'b0, merge_rfc_rule_reg} : `ARD_RULE_NONE;
+      ovl_wins ? ovl_rule_id : rfc_wins ? rfc_rule_id : `ARD_RULE_NONE;
 
   always @(posedge aclk) begin
     cls_data_reg <= cls_data_next;

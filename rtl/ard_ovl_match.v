@@ -9,7 +9,7 @@ module ard_ovl_match (
     input wire                       field_we,
     input wire [`ARD_OVL_RULE_W-1:0] field_rule,
     input wire                       order_we,
-    input wire [               11:0] order_prio,
+    input wire [`ARD_RFC_RULE_W-1:0] order_prio,
     input wire [     `ARD_ACT_W-1:0] order_act,
 
     input wire [`ARD_LINE_W-1:0] pkt_src_line,
@@ -25,7 +25,7 @@ module ard_ovl_match (
     output reg dport_hit_reg,
     output reg proto_hit_reg,
 
-    output reg [          11:0] prio_reg,
+    output reg [`ARD_RFC_RULE_W-1:0] prio_reg,
     output reg [`ARD_ACT_W-1:0] act_reg,
 
     output wire [`ARD_OVL_RULE_W-1:0] rule

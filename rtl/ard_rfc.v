@@ -36,10 +36,10 @@ module ard_rfc #(
     output wire                       tbl_ack,
     output wire [`ARD_TBL_DATA_W-1:0] tbl_rdata,
 
-    output reg                  rfc_valid,
-    output reg                  rfc_match,
-    output reg [`ARD_ACT_W-1:0] rfc_action,
-    output reg [          11:0] rfc_rule
+    output reg                       rfc_valid,
+    output reg                       rfc_match,
+    output reg [     `ARD_ACT_W-1:0] rfc_action,
+    output reg [`ARD_RFC_RULE_W-1:0] rfc_rule
 );
 
   localparam EQID_W = `ARD_EQID_W;
@@ -50,7 +50,7 @@ module ard_rfc #(
   localparam T3_ADDR_W = $clog2(T3_DEPTH);
   localparam PROTO_INDEX_W = 12;
   localparam T2_INDEX_W = 17;
-  localparam RULE_W = 12;
+  localparam RULE_W = `ARD_RFC_RULE_W;
   localparam FLAG_CLASS_W = 3;
 
   // Pipeline stages, counted in cycles after the slot cycle

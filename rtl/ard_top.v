@@ -162,7 +162,7 @@ module ard_top #(
   wire                                   rfc_valid;
   wire                                   rfc_match;
   wire [                 `ARD_ACT_W-1:0] rfc_action;
-  wire [                           11:0] rfc_rule;
+  wire [            `ARD_RFC_RULE_W-1:0] rfc_rule;
 
   // Merged classification result
   wire                                   cls_valid;

@@ -6,15 +6,15 @@ module ard_ovl_chk (
     input logic aclk,
     input logic aresetn,
 
-    input logic                  op_valid,
-    input logic                  rfc_valid,
-    input logic                  rfc_match,
-    input logic [`ARD_ACT_W-1:0] rfc_action,
-    input logic [          11:0] rfc_rule,
-    input logic [`ARD_ACT_W-1:0] default_action,
-    input logic                  ovl_we,
-    input logic                  cls_valid,
-    input logic [`ARD_CLS_W-1:0] cls_data
+    input logic                       op_valid,
+    input logic                       rfc_valid,
+    input logic                       rfc_match,
+    input logic [     `ARD_ACT_W-1:0] rfc_action,
+    input logic [`ARD_RFC_RULE_W-1:0] rfc_rule,
+    input logic [     `ARD_ACT_W-1:0] default_action,
+    input logic                       ovl_we,
+    input logic                       cls_valid,
+    input logic [     `ARD_CLS_W-1:0] cls_data
 );
 
   logic                          match;
