@@ -4,7 +4,7 @@
 # with its seed and run flags; make tb-review-all runs them all.
 
 REVIEW_TESTS := dr1 dr2 window flush macerr reval close pseudo idle \
-  placement stats tblread
+  placement stats tblread cplwords
 
 REVIEW_CASE_SCRIPTS := $(wildcard $(TB_CASE_DIR)/review_*.py)
 REVIEW_CASE_STAMPS := $(patsubst $(TB_CASE_DIR)/%.py,$(TB_GEN)/%.done,\
