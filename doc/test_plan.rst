@@ -69,6 +69,11 @@ Tests
    * - ``review_*``
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
+   * - ``review_cplwords``
+     - Every completion word of inserts refused with BAD_CMD, an unknown
+       opcode, a flush of a rule above 4,351, a new and a repeated insert,
+       a delete and a query that misses, compared with the model and,
+       where the specification fixes a word, with that value
    * - ``review_tblread``
      - Table read commands on both banks while both ports run at line
        rate. Every entry that a packet key reads in the active bank (label
@@ -366,7 +371,7 @@ Features
      - ``cp_tbl_refused_commit``, ``cp_tbl_refused_active``,
        ``cp_tbl_stall``
    * - Commands and completions
-     - ``ovlctl``, ``refuse``
+     - ``ovlctl``, ``refuse``, ``review_cplwords``
      - ``cp_cmd_push_refused``, ``cp_cpl_full``, ``cp_cmd_held_cpl_full``,
        ``cp_cmd_error``
    * - Commit sequencing
