@@ -40,6 +40,16 @@ module ard_ftab_out #(
   localparam INC_W = `ARD_STAT_INC_W;
   localparam TABLE_CNT_W = $clog2(WAYS + 1);
 
+  // Fields of the statistics bus, in the order the update stage packs them
+  localparam STATS_EXCEPTION = 0;
+  localparam STATS_COLLISION = 1;
+  localparam STATS_OUT_OF_STATE = 2;
+  localparam STATS_INSERT = 3;
+  localparam STATS_REMOVE = 4;
+  localparam STATS_FLAGS = 5;
+  localparam STATS_EVENTS = 4;
+  localparam STATS_RECLAIMED_LSB = STATS_FLAGS;
+
   // Hold the update stage results
   reg                   res_pkt_reg;
   reg                   res_host_reg;
@@ -53,7 +63,7 @@ module ard_ftab_out #(
   reg [           31:0] res_seen_reg;
   reg [`ARD_RULE_W-1:0] res_rule_reg;
   reg [           31:0] res_tmo_reg;
-  reg [            4:0] res_stats_reg;
+  reg [STATS_FLAGS-1:0] res_stats_reg;
   reg [      SLOTS-1:0] res_removed_reg;
 
   always @(posedge aclk) begin
@@ -70,13 +80,13 @@ module ard_ftab_out #(
     if (!aresetn) begin
       res_pkt_reg <= 1'b0;
       res_host_reg <= 1'b0;
-      res_stats_reg <= 5'd0;
+      res_stats_reg <= {STATS_FLAGS{1'b0}};
       res_removed_reg <= {SLOTS{1'b0}};
     end else begin
       res_pkt_reg     <= op_pkt;
       res_host_reg    <= op_host;
-      res_stats_reg   <= stats[4:0];
-      res_removed_reg <= stats[5+:SLOTS];
+      res_stats_reg   <= stats[STATS_FLAGS-1:0];
+      res_removed_reg <= stats[STATS_RECLAIMED_LSB+:SLOTS];
     end
   end
 
@@ -91,7 +101,7 @@ module ard_ftab_out #(
   reg     [             31:0] age_age_reg;
   reg     [  `ARD_RULE_W-1:0] age_rule_reg;
   reg     [             31:0] age_tmo_reg;
-  reg     [              4:0] age_stats_reg;
+  reg     [  STATS_FLAGS-1:0] age_stats_reg;
   reg     [4*TABLE_CNT_W-1:0] age_removed_reg;
 
   // Count the ways a scanner step reclaims, table by table
@@ -122,7 +132,7 @@ module ard_ftab_out #(
     if (!aresetn) begin
       age_pkt_reg <= 1'b0;
       age_host_reg <= 1'b0;
-      age_stats_reg <= 5'd0;
+      age_stats_reg <= {STATS_FLAGS{1'b0}};
       age_removed_reg <= {(4 * TABLE_CNT_W) {1'b0}};
     end else begin
       age_pkt_reg     <= res_pkt_reg;
@@ -133,24 +143,24 @@ module ard_ftab_out #(
   end
 
   // Output registers
-  reg                   out_pkt_reg;
-  reg                   out_host_reg;
-  reg                   out_port_reg;
-  reg [ `ARD_SEQ_W-1:0] out_seq_reg;
-  reg [  `ARD_VD_W-1:0] out_vd_reg;
-  reg [  `ARD_CS_W-1:0] out_status_reg;
-  reg [  `ARD_ST_W-1:0] out_state_reg;
-  reg [           31:0] out_age_reg;
-  reg [`ARD_RULE_W-1:0] out_rule_reg;
-  reg [           31:0] out_tmo_reg;
-  reg [            3:0] out_stats_reg;
-  reg [      INC_W-1:0] out_removed_reg;
+  reg                    out_pkt_reg;
+  reg                    out_host_reg;
+  reg                    out_port_reg;
+  reg [  `ARD_SEQ_W-1:0] out_seq_reg;
+  reg [   `ARD_VD_W-1:0] out_vd_reg;
+  reg [   `ARD_CS_W-1:0] out_status_reg;
+  reg [   `ARD_ST_W-1:0] out_state_reg;
+  reg [            31:0] out_age_reg;
+  reg [ `ARD_RULE_W-1:0] out_rule_reg;
+  reg [            31:0] out_tmo_reg;
+  reg [STATS_EVENTS-1:0] out_stats_reg;
+  reg [       INC_W-1:0] out_removed_reg;
 
   // Add the tables and the single removals
-  reg [      INC_W-1:0] removed_total;
+  reg [       INC_W-1:0] removed_total;
 
   always @* begin
-    removed_total = {{(INC_W - 1) {1'b0}}, age_stats_reg[4]};
+    removed_total = {{(INC_W - 1) {1'b0}}, age_stats_reg[STATS_REMOVE]};
     for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
       removed_total = removed_total + {
         {(INC_W - TABLE_CNT_W) {1'b0}}, age_removed_reg[table_index*TABLE_CNT_W+:TABLE_CNT_W]
@@ -170,12 +180,12 @@ module ard_ftab_out #(
     if (!aresetn) begin
       out_pkt_reg <= 1'b0;
       out_host_reg <= 1'b0;
-      out_stats_reg <= 4'd0;
+      out_stats_reg <= {STATS_EVENTS{1'b0}};
       out_removed_reg <= {INC_W{1'b0}};
     end else begin
       out_pkt_reg     <= age_pkt_reg;
       out_host_reg    <= age_host_reg;
-      out_stats_reg   <= age_stats_reg[3:0];
+      out_stats_reg   <= age_stats_reg[STATS_EVENTS-1:0];
       out_removed_reg <= removed_total;
     end
   end
@@ -196,10 +206,18 @@ module ard_ftab_out #(
 
   always @* begin
     stat_fields = {(`ARD_STAT_N * INC_W) {1'b0}};
-    stat_fields[`ARD_STAT_EXCEPTION*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[0]};
-    stat_fields[`ARD_STAT_COLLISION*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[1]};
-    stat_fields[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[2]};
-    stat_fields[`ARD_STAT_INSERT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_stats_reg[3]};
+    stat_fields[`ARD_STAT_EXCEPTION*INC_W+:INC_W] = {
+      {(INC_W - 1) {1'b0}}, out_stats_reg[STATS_EXCEPTION]
+    };
+    stat_fields[`ARD_STAT_COLLISION*INC_W+:INC_W] = {
+      {(INC_W - 1) {1'b0}}, out_stats_reg[STATS_COLLISION]
+    };
+    stat_fields[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] = {
+      {(INC_W - 1) {1'b0}}, out_stats_reg[STATS_OUT_OF_STATE]
+    };
+    stat_fields[`ARD_STAT_INSERT*INC_W+:INC_W] = {
+      {(INC_W - 1) {1'b0}}, out_stats_reg[STATS_INSERT]
+    };
     stat_fields[`ARD_STAT_REMOVE*INC_W+:INC_W] = out_removed_reg;
   end
 
