@@ -829,9 +829,10 @@ TCP states SYN_SENT to CLOSED, the UDP states and the ICMP states fit
 their protocols.
 
 A FLOW_INSERT refused with BAD_CMD takes no maintenance slot. The
-completion of an insert carries no entry fields (state 0, age 0, rule
-NONE, timeout 0). An ICMP or ICMPv6 key must be an echo message, whose
-destination port holds type 8 or 128 (or the replies 0 and 129).
+completion of an insert, refused or not, carries no entry fields
+(state 0, age 0, rule NONE, timeout 0). An ICMP or ICMPv6 key must be an
+echo message, whose destination port holds type 8 or 128 (or the replies
+0 and 129).
 
 A host command and a packet of the same key take different slots, and
 their order is that of the slots, which you cannot choose. Either order
@@ -1129,8 +1130,8 @@ INIT_DONE.
 
 Any other opcode completes with BAD_CMD. CPL_POP with no completion
 waiting does nothing. Completions of COMMIT, FLOW_FLUSH, CNT_CLEAR and
-BAD_CMD carry zero in words 1 to 4, and CNT_CLEAR does not wait for
-INIT_DONE. A completion holds the status in
+any other opcode carry zero in words 1 to 4, and CNT_CLEAR does not wait
+for INIT_DONE. A completion holds the status in
 word 0 bits 3..0, the opcode in bits 7..4 and the command's sequence
 number (pushes since reset, modulo 256) in bits 15..8. Word 1 holds the
 state, word 2 the age in microseconds, word 3 the rule id and word 4 the

@@ -374,8 +374,10 @@ module ard_ctl_cmd (
               if (insert_ok) begin
                 state_reg <= ST_FLOW_WAIT;
               end else begin
-                status_reg <= `ARD_CS_BAD_CMD;
-                state_reg  <= ST_COMPLETE;
+                // An insert completion carries rule NONE, refused or not
+                status_reg   <= `ARD_CS_BAD_CMD;
+                res_rule_reg <= `ARD_RULE_NONE;
+                state_reg    <= ST_COMPLETE;
               end
             end
             `ARD_CMD_FLOW_QUERY: begin
