@@ -150,6 +150,42 @@ static void make_pattern(unsigned table, uint32_t *entry)
     }
 }
 
+/* A refused read command leaves the staging words as they were */
+static void refused_reads(void)
+{
+    static const struct {
+        const char *what;
+        uint32_t sel;
+        uint32_t addr;
+    } refused[] = {
+        {"read past the end of phase 1", ARD_T_PH1, ARD_T1_DEPTH},
+        {"read of table id 15", ARD_T_COUNT, 0},
+    };
+    const uint32_t pattern[2] = {0x5A5A0F0Fu, 0x00C0FFEEu};
+
+    for (unsigned i = 0; i < sizeof refused / sizeof refused[0]; i++) {
+        uint32_t seen;
+        uint32_t expected;
+
+        tb_info("refused %s", refused[i].what);
+        tb_write_both(ARD_REG_TBL_DATA(0), pattern[0]);
+        tb_write_both(ARD_REG_TBL_DATA(1), pattern[1]);
+        tb_write_both(ARD_REG_TBL_SEL, refused[i].sel);
+        tb_write_both(ARD_REG_TBL_ADDR, refused[i].addr);
+        tb_expect_u32("response to the refused read command",
+                      (uint32_t)tb_write_both(ARD_REG_TBL_CMD, ARD_TBL_CMD_READ),
+                      TB_RESP_SLVERR);
+        for (unsigned w = 0; w < 2; w++) {
+            tb_reg_read(ARD_REG_TBL_DATA(w), &seen);
+            ard_reg_read(tb_mdl(), ARD_REG_TBL_DATA(w), &expected);
+            tb_expect_u32("staging word on the design after the refusal", seen,
+                          pattern[w]);
+            tb_expect_u32("staging word on the model after the refusal",
+                          expected, pattern[w]);
+        }
+    }
+}
+
 /* Reads of both banks while both ports run at line rate return what was
  * written, and the packets keep their verdicts */
 TB_TEST(review_tblread)
@@ -167,6 +203,7 @@ TB_TEST(review_tblread)
 
     review_start("table reads of both banks under line-rate traffic",
                  600000);
+    refused_reads();
     review_capture_load(&requests, "review_pseudo_a.pcap");
     review_capture_load(&answers, "review_pseudo_b.pcap");
     rule_count = review_rules("review_pseudo.rules", NULL, 0, rules);
