@@ -1075,7 +1075,8 @@ command is refused (SLVERR, nothing written) when the bank is the active
 bank, while COMMIT_PENDING is set, when the table id is above 14, or when
 the entries do not fit the table. A read command is refused only for a
 bad table id or address, and TBL_CMD values other than 1 and 2 are
-refused too. You can read either bank at any time, and reads of the
+refused too. A refused command leaves the staging words as they were.
+You can read either bank at any time, and reads of the
 active bank use cycles that the packets leave free. A read of TBL_DATA
 does not wait for a read command, so poll TBL_BUSY, or issue a window
 write, which stalls, before you read the result. The staging words reset

@@ -1354,11 +1354,14 @@ int ard_model_reg_write(ard_model *m, uint32_t addr, uint32_t data)
                        ? 2
                        : 0;
         if (data == 2) {
-            memset(m->tbl_data, 0, sizeof(m->tbl_data));
-            return ard_model_tbl_read(m, bank, table, m->tbl_addr,
-                                      m->tbl_data)
-                       ? 2
-                       : 0;
+            uint32_t entry[64];
+
+            /* Keep the staging words when the read is refused */
+            memset(entry, 0, sizeof(entry));
+            if (ard_model_tbl_read(m, bank, table, m->tbl_addr, entry))
+                return 2;
+            memcpy(m->tbl_data, entry, sizeof(m->tbl_data));
+            return 0;
         }
         return 2;
     }
