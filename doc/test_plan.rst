@@ -75,7 +75,9 @@ Tests
        a delete and a query that misses, compared with the model and,
        where the specification fixes a word, with that value
    * - ``review_tblread``
-     - Table read commands on both banks while both ports run at line
+     - Two refused read commands (past the end of phase 1, table id 15),
+       which must leave the staging words on the design and the model,
+       then table read commands on both banks while both ports run at line
        rate. Every entry that a packet key reads in the active bank (label
        nodes along both lanes, phase 0 classes, crosses and class counts)
        and patterns written to the first and last entries of eleven tables
