@@ -830,7 +830,8 @@ their protocols.
 
 A FLOW_INSERT refused with BAD_CMD takes no maintenance slot. The
 completion of an insert, refused or not, carries no entry fields
-(state 0, age 0, rule NONE, timeout 0). An ICMP or ICMPv6 key must be an
+(state 0, age 0, rule NONE, timeout 0), and so does a query or delete
+that ends NOT_FOUND. An ICMP or ICMPv6 key must be an
 echo message, whose destination port holds type 8 or 128 (or the replies
 0 and 129).
 
@@ -847,7 +848,7 @@ handled at a time, and a new transfer is accepted in the cycle after a
 response handshake. A write with a partial strobe, an access to an
 unmapped address and a refused access give SLVERR, and such a read
 returns 0. A write to a read-only register is ignored and answered
-with OKAY. A read and a write of one register in the same cycle return
+with OKAY, and a read of a write-only register returns 0 with OKAY. A read and a write of one register in the same cycle return
 the old value to the read. Some writes stall, as stated below, by
 delaying their response.
 

@@ -70,10 +70,11 @@ Tests
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
    * - ``review_cplwords``
-     - Every completion word of inserts refused with BAD_CMD, an unknown
-       opcode, a flush of a rule above 4,351, a new and a repeated insert,
-       a delete and a query that misses, compared with the model and,
-       where the specification fixes a word, with that value
+     - Reads of the four write-only registers, then every completion word
+       of inserts refused with BAD_CMD, an unknown opcode, a flush of a
+       rule above 4,351, a new and a repeated insert, a delete and a query
+       that misses, compared with the model and with the value that the
+       specification gives
    * - ``review_tblread``
      - Two refused read commands (past the end of phase 1, table id 15),
        which must leave the staging words on the design and the model,

@@ -12,8 +12,9 @@
 #define FLUSH_RULE_ABOVE 4352u
 #define HOST_RULE 21u
 
-/* Fields that the specification fixes for a completion, -1 where the
- * model alone is compared, and -2 for a word of no fixed value */
+/* Fields that the specification fixes for a completion, or -2 for a word
+ * of no fixed value (the age word of the delete depends on the
+ * microsecond the two backends ran it in) */
 typedef struct expected_words {
     int status;
     int64_t word[ARD_CPL_DATA_WORDS];
@@ -63,7 +64,7 @@ static void run_case(const char *what, unsigned opcode, const uint32_t *args,
         snprintf(name, sizeof name, "%s, CPL_DATA[%u] of the design and model",
                  what, j);
         tb_expect_u32(name, design[j], model[j]);
-        if (j > 0 && expected->word[j] >= 0) {
+        if (j > 0) {
             snprintf(name, sizeof name, "%s, CPL_DATA[%u] as specified", what,
                      j);
             tb_expect_u32(name, design[j], (uint32_t)expected->word[j]);
@@ -94,10 +95,22 @@ TB_TEST(review_cplwords)
     static const expected_words insert_words = {
         ARD_CS_DONE, {0, 0, 0, ARD_RULE_NONE, 0}};
     static const expected_words zero_words = {ARD_CS_BAD_CMD, {0, 0, 0, 0, 0}};
+    static const uint32_t write_only[] = {ARD_REG_TBL_CMD, ARD_REG_OVL_CMD,
+                                          ARD_REG_CMD_PUSH, ARD_REG_CPL_POP};
     expected_words expected;
     uint32_t args[ARD_CMD_DATA_WORDS];
 
     review_start("completion words of refused and missed commands", 200000);
+
+    /* Write-only registers read as 0 */
+    for (unsigned i = 0; i < sizeof write_only / sizeof write_only[0]; i++) {
+        uint32_t value = ~0u;
+
+        tb_expect_u32("response to a read of a write-only register",
+                      (uint32_t)tb_reg_read(write_only[i], &value),
+                      TB_RESP_OKAY);
+        tb_expect_u32("value of a write-only register", value, 0);
+    }
 
     /* A refused insert is an insert, and its completion carries no entry
      * fields, so the rule word holds NONE */
@@ -135,12 +148,8 @@ TB_TEST(review_cplwords)
     expected.word[4] = UDP_TIMEOUT_US;
     run_case("delete of the key", ARD_CMD_FLOW_DELETE, args, &expected);
 
-    /* The specification gives no words for NOT_FOUND, so the model alone
-     * is compared there (the age word of the delete depends on the
-     * microsecond the two backends ran it in) */
-    for (unsigned j = 1; j < ARD_CPL_DATA_WORDS; j++) {
-        expected.word[j] = -1;
-    }
+    /* A miss carries no entry fields either */
+    expected = insert_words;
     expected.status = ARD_CS_NOT_FOUND;
     run_case("query of the deleted key", ARD_CMD_FLOW_QUERY, args, &expected);
     tb_check_stats();
