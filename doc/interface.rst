@@ -831,9 +831,8 @@ their protocols.
 A FLOW_INSERT refused with BAD_CMD takes no maintenance slot. The
 completion of an insert, refused or not, carries no entry fields
 (state 0, age 0, rule NONE, timeout 0), and so does a query or delete
-that ends NOT_FOUND. An ICMP or ICMPv6 key must be an
-echo message, whose destination port holds type 8 or 128 (or the replies
-0 and 129).
+that ends NOT_FOUND. An ICMP or ICMPv6 key must be an echo message,
+whose destination port holds type 8 or 128 (or the replies 0 and 129).
 
 A host command and a packet of the same key take different slots, and
 their order is that of the slots, which you cannot choose. Either order
@@ -848,9 +847,10 @@ handled at a time, and a new transfer is accepted in the cycle after a
 response handshake. A write with a partial strobe, an access to an
 unmapped address and a refused access give SLVERR, and such a read
 returns 0. A write to a read-only register is ignored and answered
-with OKAY, and a read of a write-only register returns 0 with OKAY. A read and a write of one register in the same cycle return
-the old value to the read. Some writes stall, as stated below, by
-delaying their response.
+with OKAY, and a read of a write-only register returns 0 with OKAY. A
+read and a write of one register in the same cycle return the old value
+to the read. Some writes stall, as stated below, by delaying their
+response.
 
 .. list-table::
    :header-rows: 1
@@ -1077,8 +1077,8 @@ bank, while COMMIT_PENDING is set, when the table id is above 14, or when
 the entries do not fit the table. A read command is refused only for a
 bad table id or address, and TBL_CMD values other than 1 and 2 are
 refused too. A refused command leaves the staging words as they were.
-You can read either bank at any time, and reads of the
-active bank use cycles that the packets leave free. A read of TBL_DATA
+You can read either bank at any time, and reads of the active bank use
+cycles that the packets leave free. A read of TBL_DATA
 does not wait for a read command, so poll TBL_BUSY, or issue a window
 write, which stalls, before you read the result. The staging words reset
 to zero.
