@@ -99,6 +99,21 @@ Tests
    * - ``review_*``
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
+   * - ``review_cplwords``
+     - Reads of the four write-only registers, then every completion word
+       of inserts refused with BAD_CMD, an unknown opcode, a flush of a
+       rule above 4,351, a new and a repeated insert, a delete and a query
+       that misses, compared with the model and with the value that the
+       specification gives
+   * - ``review_tblread``
+     - Two refused read commands (past the end of phase 1, table id 15),
+       which must leave the staging words on the design and the model,
+       then table read commands on both banks while both ports run at line
+       rate. Every entry that a packet key reads in the active bank (label
+       nodes along both lanes, phase 0 classes, crosses and class counts)
+       and patterns written to the first and last entries of eleven tables
+       of the shadow bank must read back as the model holds them, and every
+       packet must keep its verdict
    * - ``review_stats``
      - Statistics events that meet in one cycle: log records of both
        ports discarded in the same cycle while ``m_axis_log_tready`` is
@@ -386,11 +401,11 @@ Features
      - ``smoke``, ``ovlctl``, ``refuse``
      - ``cp_axil_write_slverr``, ``cp_axil_read_slverr``
    * - Table window
-     - ``ovlctl``, ``refuse``, ``rules``
+     - ``ovlctl``, ``refuse``, ``rules``, ``review_tblread``
      - ``cp_tbl_refused_commit``, ``cp_tbl_refused_active``,
        ``cp_tbl_stall``
    * - Commands and completions
-     - ``ovlctl``, ``refuse``
+     - ``ovlctl``, ``refuse``, ``review_cplwords``
      - ``cp_cmd_push_refused``, ``cp_cpl_full``, ``cp_cmd_held_cpl_full``,
        ``cp_cmd_error``
    * - Commit sequencing
