@@ -234,3 +234,22 @@ readings of the RTL against the interface specification.
        and ``test-ftab_wrap``, which sends the SYN+ACK in the last port
        slot before the time wraps and the originator's ACK in the first
        slot after it, with more pairs up to 33 cycles apart
+   * - RV-8
+     - A read command past the end of a table (TBL_ADDR 65,536 on phase
+       1) is refused with SLVERR. The model cleared the staging words
+       before it refused the read, the design kept them, and the
+       interface did not say which.
+     - low
+     - A refused command leaves the staging words as they were. The
+       interface says so, and the model follows it.
+     - ``test-review_tblread``
+   * - RV-9
+     - A FLOW_INSERT with a timeout of 999 us is refused with BAD_CMD.
+       Its completion carried rule 0 in word 3, while the interface's
+       insert rule gives NONE, because a second sentence gave zero words
+       to every BAD_CMD completion.
+     - low
+     - Every insert completion carries rule NONE, refused or not. The
+       interface says so, and gives zero words to COMMIT, FLOW_FLUSH,
+       CNT_CLEAR and unknown opcodes.
+     - ``test-review_cplwords``
