@@ -10,6 +10,7 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := \
   ftab_forward:ftab.sby:forward \
   ftab_keep:ftab.sby:keep \
+  ftab_seq:ftab.sby:seq \
   ftab_epoch:ftab.sby:epoch \
   epoch:epoch.sby:prove \
   vline:vline.sby:prove \

@@ -1,6 +1,7 @@
 [tasks]
 forward
 keep
+seq
 epoch
 
 [options]
@@ -12,6 +13,10 @@ keep:
 mode bmc
 depth 18
 --
+seq:
+mode bmc
+depth 20
+--
 epoch:
 mode prove
 depth 7
@@ -21,6 +26,7 @@ timeout 1500
 [engines]
 forward: smtbmc bitwuzla
 keep: smtbmc bitwuzla
+seq: smtbmc bitwuzla
 epoch: smtbmc bitwuzla
 
 [script]
@@ -28,22 +34,31 @@ epoch: smtbmc bitwuzla
 # without including their file.
 # Build the forwarding and keeping proofs with one table, and the epoch proof
 # at the full four
-forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
-keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
-epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal
+forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+seq: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal
 # Keep the unit checker's forwarding, window and write-port properties, whose
 # table shadow is costly, for the shorter run, and its uniqueness property
 # with the entry keeping check for the longer one. Its latency and time-step
 # checks are left to simulation.
 forward: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
 forward: select -assert-count 5 @kept
-forward: chformal -remove t:$check n:*u_keep_chk.* %i
+forward: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 keep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
 keep: select -assert-count 1 @kept
+keep: chformal -remove t:$check n:*u_seq_chk.* %i
+# Check the results against the sequential reference alone. Results leave 8
+# cycles after their operation and a clocked assertion is checked one step
+# later, so depth 20 reaches the result of an operation 7 cycles behind the
+# first one after the init sweep.
+seq: select -set kept t:$check n:*u_seq_chk.* %i
+seq: select -assert-count 3 @kept
+seq: chformal -remove t:$check n:*u_keep_chk.* %i
 # Prove the epoch property alone, flattened so that only its cone is left
 epoch: select -set kept t:$check n:*u_ard_ftab_chk.a_own_epoch %i
 epoch: select -assert-count 1 @kept
-epoch: chformal -remove t:$check n:*u_keep_chk.* %i
+epoch: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 chformal -remove t:$check n:*u_ard_ftab_chk.* %i @kept %d
 prep -top ftab_formal
 epoch: flatten

@@ -277,4 +277,36 @@ module ftab_formal #(
       .hres_timeout(hres_timeout)
   );
 
+  // Results match a table that applies the operations one at a time
+  ard_ftab_seq_chk #(
+      .BUCKETS(BUCKETS),
+      .WAYS   (WAYS),
+      .TABLES (TABLES)
+  ) u_seq_chk (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .hop_valid   (hop_valid),
+      .hop_data    (hop_data),
+      .hop_canon   (hop_canon),
+      .hop_dir     (dir),
+      .hop_index   (hop_index),
+      .cls_data    (cls_data),
+      .policy_valid(policy_valid),
+      .policy_gen  (policy_gen),
+      .exc_fwd     (exc_fwd),
+      .timeouts    (timeouts_reg),
+      .init_done   (init_done),
+      .vd_valid    (vd_valid),
+      .vd_port     (vd_port),
+      .vd_seq      (vd_seq),
+      .vd_data     (vd_data),
+      .hres_valid  (hres_valid),
+      .hres_status (hres_status),
+      .hres_state  (hres_state),
+      .hres_age    (hres_age),
+      .hres_rule   (hres_rule),
+      .hres_timeout(hres_timeout),
+      .stat_inc    (stat_inc)
+  );
+
 endmodule

@@ -1,0 +1,638 @@
+// Flow table sequential reference checker
+
+`include "ard_defs.vh"
+
+module ard_ftab_seq_chk #(
+    parameter int BUCKETS = `ARD_FT_BUCKETS,
+    parameter int WAYS = `ARD_FT_WAYS,
+    parameter int TABLES = 4,
+    parameter int LAT = `ARD_FLOW_LAT,
+    parameter int IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1
+) (
+    input logic clk,
+    input logic aresetn,
+
+    // Operations as the unit takes them
+    input logic                                   hop_valid,
+    input logic [                 `ARD_OPB_W-1:0] hop_data,
+    input logic [               `ARD_CANON_W-1:0] hop_canon,
+    input logic                                   hop_dir,
+    input logic [            4*`ARD_FT_BKT_W-1:0] hop_index,
+    input logic [                 `ARD_CLS_W-1:0] cls_data,
+    input logic [                            1:0] policy_valid,
+    input logic [               2*`ARD_GEN_W-1:0] policy_gen,
+    input logic [                           15:0] exc_fwd,
+    input logic [       32*`ARD_NUM_TIMEOUTS-1:0] timeouts,
+    input logic                                   init_done,
+    // Results
+    input logic                                   vd_valid,
+    input logic                                   vd_port,
+    input logic [                 `ARD_SEQ_W-1:0] vd_seq,
+    input logic [                  `ARD_VD_W-1:0] vd_data,
+    input logic                                   hres_valid,
+    input logic [                  `ARD_CS_W-1:0] hres_status,
+    input logic [                  `ARD_ST_W-1:0] hres_state,
+    input logic [                           31:0] hres_age,
+    input logic [                `ARD_RULE_W-1:0] hres_rule,
+    input logic [                           31:0] hres_timeout,
+    input logic [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc
+);
+
+  localparam int BKT_W = `ARD_FT_BKT_W;
+  localparam int CANON_W = `ARD_CANON_W;
+  localparam int RULE_W = `ARD_RULE_W;
+  localparam int ST_W = `ARD_ST_W;
+  localparam int GEN_W = `ARD_GEN_W;
+  localparam int INC_W = `ARD_STAT_INC_W;
+  localparam int NT = `ARD_NUM_TIMEOUTS;
+  localparam int CNT_W = $clog2(WAYS + 1);
+
+  typedef struct packed {
+    logic                  valid;
+    logic [`ARD_OP_W-1:0]  kind;
+    logic [CANON_W-1:0]    canon;
+    logic                  side;
+    logic [4*IDX_W-1:0]    index;
+    logic [31:0]           now;
+    logic                  fmark;
+    logic [RULE_W-1:0]     frule;
+    logic                  table_ready;
+    logic                  exc;
+    logic                  exc_fwd;
+    logic                  policy_ok;
+    logic [GEN_W-1:0]      gen;
+    logic                  stateless;
+    logic                  tcp;
+    logic                  udp;
+    logic                  icmp;
+    logic                  can_create;
+    logic                  syn;
+    logic                  ack;
+    logic                  rst;
+    logic                  fin;
+    logic                  match;
+    logic [`ARD_ACT_W-1:0] action;
+    logic [RULE_W-1:0]     rule;
+    logic                  bad_cmd;
+    logic [ST_W-1:0]       host_state;
+    logic [31:0]           host_tmo;
+    logic [RULE_W-1:0]     host_rule;
+    logic                  port;
+    logic [`ARD_SEQ_W-1:0] pseq;
+  } op_t;
+
+  // Decode each operation as it enters
+  op_t entering;
+
+  always_comb begin
+    logic [`ARD_KEY_W-1:0] key;
+    logic [7:0] proto;
+    logic [7:0] icmp_type;
+    logic [7:0] flags;
+    logic [`ARD_EXC_W-1:0] exc;
+    logic echo;
+    logic state_fits;
+    logic epoch;
+    logic family;
+    logic fragment;
+    key = `ARD_OPB_KEY(hop_data);
+    proto = `ARD_KEY_PROTO(key);
+    icmp_type = `ARD_KEY_DPORT(key) >> 8;
+    flags = `ARD_KEY_FLAGS(key);
+    exc = `ARD_KEY_EXC(key);
+    epoch = `ARD_OPB_EPOCH(hop_data);
+    family = `ARD_KEY_FAM(key);
+    fragment = `ARD_KEY_FRAG(key);
+    echo = (proto == `ARD_PROTO_ICMP && !family && (icmp_type == 8'd8 || icmp_type == 8'd0)) ||
+        (proto == `ARD_PROTO_ICMPV6 && family && (icmp_type == 8'd128 || icmp_type == 8'd129));
+
+    entering = '0;
+    entering.valid = hop_valid;
+    entering.kind = `ARD_OPB_KIND(hop_data);
+    entering.canon = hop_canon;
+    entering.side = hop_dir;
+    entering.now = `ARD_OPB_NOW(hop_data);
+    entering.fmark = `ARD_OPB_FMARK(hop_data);
+    entering.frule = `ARD_OPB_FRULE(hop_data);
+    entering.table_ready = init_done;
+    entering.exc = exc != `ARD_EXC_NONE;
+    entering.exc_fwd = exc_fwd[exc];
+    entering.policy_ok = policy_valid[epoch];
+    entering.gen = policy_gen[epoch*GEN_W+:GEN_W];
+    entering.stateless = fragment || !(proto == `ARD_PROTO_TCP || proto == `ARD_PROTO_UDP || echo);
+    entering.tcp = proto == `ARD_PROTO_TCP;
+    entering.udp = proto == `ARD_PROTO_UDP;
+    entering.icmp = echo;
+    entering.syn = flags[`ARD_TCP_SYN];
+    entering.ack = flags[`ARD_TCP_ACK];
+    entering.rst = flags[`ARD_TCP_RST];
+    entering.fin = flags[`ARD_TCP_FIN];
+    entering.can_create = (entering.tcp && entering.syn && !entering.ack && !entering.rst &&
+        !entering.fin) || entering.udp || (echo && (icmp_type == 8'd8 || icmp_type == 8'd128));
+    entering.match = cls_data[`ARD_CLS_MATCH_LSB];
+    entering.action = cls_data[`ARD_CLS_ACT_LSB+:`ARD_ACT_W];
+    entering.rule = cls_data[`ARD_CLS_RULE_LSB+:RULE_W];
+    entering.host_state = `ARD_OPB_HSTATE(hop_data);
+    entering.host_tmo = `ARD_OPB_HTMO(hop_data);
+    entering.host_rule = `ARD_OPB_HRULE(hop_data);
+    entering.port = `ARD_OPB_PORT(hop_data);
+    entering.pseq = `ARD_KEY_PSEQ(key);
+    state_fits = (entering.tcp && entering.host_state >= `ARD_ST_SYN_SENT &&
+        entering.host_state <= `ARD_ST_CLOSED) || (entering.udp &&
+        (entering.host_state == `ARD_ST_UDP_NEW || entering.host_state == `ARD_ST_UDP_REPLIED)) ||
+        (echo && (entering.host_state == `ARD_ST_ICMP_NEW ||
+        entering.host_state == `ARD_ST_ICMP_REPLIED));
+    entering.bad_cmd = !state_fits || entering.host_tmo < 32'd1000 ||
+        entering.host_tmo > 32'd3600000000;
+    for (int t = 0; t < 4; t++) begin
+      entering.index[t*IDX_W+:IDX_W] = hop_index[t*BKT_W+:IDX_W];
+    end
+  end
+
+  // Hold each operation until its result leaves the unit
+  op_t pipe[LAT];
+
+  always_ff @(posedge clk) begin
+    pipe[0] <= entering;
+    for (int stage = 1; stage < LAT; stage++) begin
+      pipe[stage] <= pipe[stage-1];
+    end
+    if (!aresetn) begin
+      for (int stage = 0; stage < LAT; stage++) begin
+        pipe[stage].valid <= 1'b0;
+      end
+    end
+  end
+
+  op_t op;
+  assign op = pipe[LAT-1];
+
+  // Reference table, changed one operation at a time as results leave
+  logic               ref_valid[TABLES][BUCKETS][WAYS];
+  logic [CANON_W-1:0] ref_key  [TABLES][BUCKETS][WAYS];
+  logic [   ST_W-1:0] ref_state[TABLES][BUCKETS][WAYS];
+  logic               ref_orig [TABLES][BUCKETS][WAYS];
+  logic               ref_host [TABLES][BUCKETS][WAYS];
+  logic [ RULE_W-1:0] ref_rule [TABLES][BUCKETS][WAYS];
+  logic               ref_fmark[TABLES][BUCKETS][WAYS];
+  logic [  GEN_W-1:0] ref_gen  [TABLES][BUCKETS][WAYS];
+  logic [       31:0] ref_seen [TABLES][BUCKETS][WAYS];
+  logic [       31:0] ref_tmo  [TABLES][BUCKETS][WAYS];
+
+  // Timeout register of a state
+  function automatic logic [31:0] state_timeout(input logic [ST_W-1:0] state);
+    logic [31:0] value;
+    value = '0;
+    for (int index = 0; index < NT; index++) begin
+      if (state == ST_W'(index + 1)) begin
+        value = timeouts[32*index+:32];
+      end
+    end
+    return value;
+  endfunction
+
+  // Look the operation up in its candidate buckets
+  logic [ WAYS-1:0] live        [TABLES];
+  logic [ WAYS-1:0] hit_ways    [TABLES];
+  logic [CNT_W-1:0] live_count  [TABLES];
+  logic             hit;
+  int               hit_table;
+  int               hit_way;
+  logic             full;
+  int               place_table;
+  int               place_way;
+
+  always_comb begin
+    logic [CNT_W-1:0] best_count;
+    hit = 1'b0;
+    hit_table = 0;
+    hit_way = 0;
+    for (int t = 0; t < TABLES; t++) begin
+      logic [IDX_W-1:0] bucket;
+      bucket = op.index[t*IDX_W+:IDX_W];
+      live_count[t] = '0;
+      for (int w = 0; w < WAYS; w++) begin
+        logic flushed;
+        flushed = ref_rule[t][bucket][w] == op.frule && ref_fmark[t][bucket][w] != op.fmark;
+        live[t][w] = ref_valid[t][bucket][w] && !flushed &&
+            op.now - ref_seen[t][bucket][w] <= ref_tmo[t][bucket][w];
+        hit_ways[t][w] = live[t][w] && ref_key[t][bucket][w] == op.canon;
+        live_count[t] += CNT_W'(live[t][w]);
+        if (hit_ways[t][w]) begin
+          hit = 1'b1;
+          hit_table = t;
+          hit_way = w;
+        end
+      end
+    end
+
+    // Fewest live entries, lowest table on a tie, lowest free way
+    full = 1'b1;
+    best_count = CNT_W'(WAYS);
+    place_table = 0;
+    for (int t = 0; t < TABLES; t++) begin
+      if (live_count[t] < best_count) begin
+        best_count  = live_count[t];
+        place_table = t;
+        full        = 1'b0;
+      end
+    end
+    place_way = 0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (!live[place_table][w]) begin
+        place_way = w;
+      end
+    end
+  end
+
+  // Entry that the operation hits
+  logic [ IDX_W-1:0] hit_bucket;
+  logic [  ST_W-1:0] hit_state;
+  logic              hit_orig;
+  logic              hit_host;
+  logic [ GEN_W-1:0] hit_gen;
+  logic [RULE_W-1:0] hit_rule;
+  logic [      31:0] hit_seen;
+  logic [      31:0] hit_tmo;
+
+  always_comb begin
+    hit_bucket = op.index[hit_table*IDX_W+:IDX_W];
+    hit_state  = ref_state[hit_table][hit_bucket][hit_way];
+    hit_orig   = ref_orig[hit_table][hit_bucket][hit_way];
+    hit_host   = ref_host[hit_table][hit_bucket][hit_way];
+    hit_gen    = ref_gen[hit_table][hit_bucket][hit_way];
+    hit_rule   = ref_rule[hit_table][hit_bucket][hit_way];
+    hit_seen   = ref_seen[hit_table][hit_bucket][hit_way];
+    hit_tmo    = ref_tmo[hit_table][hit_bucket][hit_way];
+  end
+
+  // What the unit decided for a TCP packet on a live entry, which this reference takes as
+  // given because it holds no window records
+  logic            taken_remove;
+  logic            taken_reject;
+  logic [ST_W-1:0] taken_state;
+
+  assign taken_remove = stat_inc[`ARD_STAT_REMOVE*INC_W+:INC_W] != '0;
+  assign taken_reject = stat_inc[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] != '0;
+  assign taken_state  = vd_data[`ARD_VD_STATE_LSB+:ST_W];
+
+  // Expected results and the entry written
+  logic                  expect_fwd;
+  logic                  check_fwd;
+  logic [`ARD_RSN_W-1:0] expect_reason;
+  logic [      ST_W-1:0] expect_vd_state;
+  logic [    RULE_W-1:0] expect_vd_rule;
+  logic [ `ARD_CS_W-1:0] expect_status;
+  logic [      ST_W-1:0] expect_host_state;
+  logic                  host_found;
+  logic [           4:0] expect_stats;
+  logic [     INC_W-1:0] expect_removed;
+  logic                  taken;
+  logic                  taken_legal;
+  logic                  write_entry;
+  logic                  write_place;
+  logic                  write_remove;
+  logic                  write_fresh;
+  logic                  write_refresh;
+  logic                  write_gen;
+  logic                  write_state;
+  logic [      ST_W-1:0] new_state;
+  logic                  new_host;
+  logic [    RULE_W-1:0] new_rule;
+  logic [          31:0] new_tmo;
+
+  always_comb begin
+    logic from_orig;
+    logic gen_stale;
+    logic responder_stale;
+    logic revalidate_ok;
+    logic act_deny;
+    logic act_allow;
+    logic act_create;
+    logic act_check;
+    logic lone_syn;
+    logic [`ARD_RSN_W-1:0] deny_reason;
+    logic [ST_W-1:0] accept_state;
+    logic accept;
+    logic reject;
+    logic remove;
+
+    from_orig       = op.side == hit_orig;
+    gen_stale       = hit_gen != op.gen;
+    responder_stale = hit && gen_stale && !from_orig;
+    act_deny        = op.action == `ARD_ACT_DENY;
+    act_allow       = op.action == `ARD_ACT_ALLOW;
+    act_create      = op.action == `ARD_ACT_CREATE;
+    act_check       = op.action == `ARD_ACT_CHECK;
+    revalidate_ok   = act_create || (act_check && hit_host);
+    lone_syn        = op.syn && !op.ack && !op.rst && !op.fin;
+    deny_reason     = op.match ? `ARD_RSN_DENY_RULE : `ARD_RSN_DEFAULT;
+
+    expect_fwd      = 1'b0;
+    check_fwd       = 1'b1;
+    expect_reason   = `ARD_RSN_NO_ENTRY;
+    expect_vd_state = `ARD_ST_NONE;
+    expect_vd_rule  = op.rule;
+    expect_status   = `ARD_CS_BUSY;
+    host_found      = 1'b0;
+    expect_stats    = '0;
+    expect_removed  = '0;
+    taken           = 1'b0;
+    taken_legal     = 1'b1;
+    write_entry     = 1'b0;
+    write_place     = 1'b0;
+    write_remove    = 1'b0;
+    write_fresh     = 1'b0;
+    write_refresh   = 1'b0;
+    write_gen       = 1'b0;
+    write_state     = 1'b0;
+    new_state       = hit_state;
+    new_host        = 1'b0;
+    new_rule        = op.rule;
+    new_tmo         = '0;
+    accept          = 1'b0;
+    reject          = 1'b0;
+    remove          = 1'b0;
+    accept_state    = hit_state;
+
+    // Packets
+    if (op.kind == `ARD_OP_PKT) begin
+      if (op.exc) begin
+        expect_fwd      = op.exc_fwd;
+        expect_reason   = `ARD_RSN_EXCEPTION;
+        expect_vd_rule  = `ARD_RULE_NONE;
+        expect_stats[0] = 1'b1;
+      end else if (!op.policy_ok) begin
+        check_fwd      = 1'b0;
+        expect_reason  = `ARD_RSN_NO_POLICY;
+        expect_vd_rule = `ARD_RULE_NONE;
+      end else if (op.stateless) begin
+        expect_fwd    = !act_deny;
+        expect_reason = act_deny ? deny_reason : `ARD_RSN_FWD_STATELESS;
+      end else if (!op.table_ready) begin
+        expect_reason  = `ARD_RSN_NO_POLICY;
+        expect_vd_rule = `ARD_RULE_NONE;
+      end else if (hit && gen_stale && from_orig && !revalidate_ok) begin
+        expect_reason   = `ARD_RSN_REVALIDATE;
+        expect_stats[4] = 1'b1;
+        write_entry     = 1'b1;
+        write_remove    = 1'b1;
+      end else if (act_deny) begin
+        expect_reason   = deny_reason;
+        expect_vd_state = hit ? hit_state : `ARD_ST_NONE;
+      end else if (hit && act_create && op.tcp && hit_state == `ARD_ST_CLOSED && lone_syn) begin
+        expect_fwd      = 1'b1;
+        expect_reason   = `ARD_RSN_FWD_FLOW;
+        expect_vd_state = `ARD_ST_SYN_SENT;
+        write_entry     = 1'b1;
+        write_fresh     = 1'b1;
+        new_state       = `ARD_ST_SYN_SENT;
+        new_tmo         = state_timeout(`ARD_ST_SYN_SENT);
+      end else if (hit) begin
+        if (op.tcp) begin
+          // A reset never moves the state on, and only a reset removes the entry
+          remove = taken_remove;
+          reject = taken_reject && !taken_remove;
+          accept = !taken_remove && !taken_reject;
+          accept_state = taken_state;
+          taken = 1'b1;
+          taken_legal = !(taken_remove && taken_reject) && (op.rst || !taken_remove) &&
+              !(op.rst && accept) && (!accept || (accept_state >= `ARD_ST_SYN_SENT &&
+              accept_state <= `ARD_ST_CLOSED));
+        end else begin
+          accept = 1'b1;
+          if (!from_orig && hit_state == `ARD_ST_UDP_NEW) begin
+            accept_state = `ARD_ST_UDP_REPLIED;
+          end
+          if (!from_orig && hit_state == `ARD_ST_ICMP_NEW) begin
+            accept_state = `ARD_ST_ICMP_REPLIED;
+          end
+        end
+        expect_fwd      = act_allow;
+        expect_reason   = act_allow ? `ARD_RSN_FWD_RULE : `ARD_RSN_OUT_OF_STATE;
+        expect_vd_state = hit_state;
+        if (remove) begin
+          expect_fwd      = 1'b1;
+          expect_reason   = act_allow ? `ARD_RSN_FWD_RULE : `ARD_RSN_FWD_FLOW;
+          expect_vd_state = `ARD_ST_NONE;
+          expect_stats[4] = 1'b1;
+          write_entry     = 1'b1;
+          write_remove    = 1'b1;
+        end else if (accept) begin
+          expect_fwd      = 1'b1;
+          expect_reason   = act_allow ? `ARD_RSN_FWD_RULE : `ARD_RSN_FWD_FLOW;
+          expect_vd_state = accept_state;
+          write_entry     = 1'b1;
+          write_refresh   = !responder_stale;
+          write_gen       = gen_stale && !responder_stale;
+          write_state     = accept_state != hit_state;
+          new_state       = accept_state;
+          new_tmo         = state_timeout(accept_state);
+        end else begin
+          expect_stats[2] = 1'b1;
+        end
+      end else if (act_allow) begin
+        expect_fwd    = 1'b1;
+        expect_reason = `ARD_RSN_FWD_RULE;
+      end else if (act_create && op.can_create) begin
+        if (full) begin
+          check_fwd       = 1'b0;
+          expect_reason   = `ARD_RSN_COLLISION;
+          expect_stats[1] = 1'b1;
+        end else begin
+          new_state       = op.tcp ? `ARD_ST_SYN_SENT : op.udp ? `ARD_ST_UDP_NEW : `ARD_ST_ICMP_NEW;
+          expect_fwd      = 1'b1;
+          expect_reason   = `ARD_RSN_FWD_FLOW;
+          expect_vd_state = new_state;
+          expect_stats[3] = 1'b1;
+          write_entry     = 1'b1;
+          write_place     = 1'b1;
+          write_fresh     = 1'b1;
+          new_tmo         = state_timeout(new_state);
+        end
+      end
+    end
+
+    // Host commands
+    if (op.kind == `ARD_OP_INSERT) begin
+      if (!op.table_ready) begin
+        expect_status = `ARD_CS_BUSY;
+      end else if (op.bad_cmd) begin
+        expect_status = `ARD_CS_BAD_CMD;
+      end else if (hit || !full) begin
+        expect_status   = hit ? `ARD_CS_EXISTS : `ARD_CS_DONE;
+        expect_stats[3] = !hit;
+        write_entry     = 1'b1;
+        write_place     = !hit;
+        write_fresh     = 1'b1;
+        new_state       = op.host_state;
+        new_host        = 1'b1;
+        new_rule        = op.host_rule;
+        new_tmo         = op.host_tmo;
+      end else begin
+        expect_status = `ARD_CS_TABLE_FULL;
+      end
+    end
+
+    if (op.kind == `ARD_OP_QUERY || op.kind == `ARD_OP_DELETE) begin
+      if (!op.table_ready) begin
+        expect_status = `ARD_CS_BUSY;
+      end else if (hit) begin
+        expect_status = `ARD_CS_DONE;
+        host_found    = 1'b1;
+        if (op.kind == `ARD_OP_DELETE) begin
+          expect_stats[4] = 1'b1;
+          write_entry     = 1'b1;
+          write_remove    = 1'b1;
+        end
+      end else begin
+        expect_status = `ARD_CS_NOT_FOUND;
+      end
+    end
+
+    // Count the entries a scan reclaims
+    if (op.kind == `ARD_OP_SCAN && op.table_ready) begin
+      for (int t = 0; t < TABLES; t++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          expect_removed += INC_W'(ref_valid[t][op.index[t*IDX_W+:IDX_W]][w] && !live[t][w]);
+        end
+      end
+    end
+    expect_removed += INC_W'(expect_stats[4]);
+    if (!op.valid) begin
+      expect_stats   = '0;
+      expect_removed = '0;
+    end
+  end
+
+  // Apply the operation
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      for (int t = 0; t < TABLES; t++) begin
+        for (int b = 0; b < BUCKETS; b++) begin
+          for (int w = 0; w < WAYS; w++) begin
+            ref_valid[t][b][w] <= 1'b0;
+          end
+        end
+      end
+    end else if (op.valid && op.kind == `ARD_OP_SCAN && op.table_ready) begin
+      for (int t = 0; t < TABLES; t++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          logic [IDX_W-1:0] bucket;
+          bucket = op.index[t*IDX_W+:IDX_W];
+          if (live[t][w]) begin
+            ref_fmark[t][bucket][w] <= op.fmark;
+            if (ref_gen[t][bucket][w] != op.gen) begin
+              ref_gen[t][bucket][w] <= op.gen - GEN_W'(1);
+            end
+          end else begin
+            ref_valid[t][bucket][w] <= 1'b0;
+          end
+        end
+      end
+    end else if (op.valid && write_entry) begin
+      int               table_number;
+      int               way;
+      logic [IDX_W-1:0] bucket;
+      table_number = write_place ? place_table : hit_table;
+      way = write_place ? place_way : hit_way;
+      bucket = op.index[table_number*IDX_W+:IDX_W];
+      ref_valid[table_number][bucket][way] <= !write_remove;
+      if (write_fresh) begin
+        ref_key[table_number][bucket][way]   <= op.canon;
+        ref_state[table_number][bucket][way] <= new_state;
+        ref_orig[table_number][bucket][way]  <= op.side;
+        ref_host[table_number][bucket][way]  <= new_host;
+        ref_rule[table_number][bucket][way]  <= new_rule;
+        ref_fmark[table_number][bucket][way] <= op.fmark;
+        ref_gen[table_number][bucket][way]   <= op.gen;
+        ref_seen[table_number][bucket][way]  <= op.now;
+        ref_tmo[table_number][bucket][way]   <= new_tmo;
+      end else begin
+        ref_state[table_number][bucket][way] <= new_state;
+        if (write_refresh) begin
+          ref_seen[table_number][bucket][way] <= op.now;
+        end
+        if (write_gen) begin
+          ref_gen[table_number][bucket][way] <= op.gen;
+        end
+        if (write_state) begin
+          ref_tmo[table_number][bucket][way] <= new_tmo;
+        end
+      end
+    end
+  end
+
+  // Compare the results
+  logic [`ARD_VD_W-1:0] vd_mask;
+  logic [`ARD_VD_W-1:0] expect_vd;
+  logic                 verdict_ok;
+  logic                 host_ok;
+  logic                 stats_ok;
+
+  always_comb begin
+    expect_vd = '0;
+    expect_vd[`ARD_VD_FWD_LSB] = expect_fwd;
+    expect_vd[`ARD_VD_RSN_LSB+:`ARD_RSN_W] = expect_reason;
+    expect_vd[`ARD_VD_RULE_LSB+:RULE_W] = expect_vd_rule;
+    expect_vd[`ARD_VD_STATE_LSB+:ST_W] = expect_vd_state;
+    vd_mask = '1;
+    vd_mask[`ARD_VD_FWD_LSB] = check_fwd;
+    verdict_ok = vd_valid == (op.valid && op.kind == `ARD_OP_PKT) &&
+        (!vd_valid || (((vd_data ^ expect_vd) & vd_mask) == '0 && vd_port == op.port &&
+                       vd_seq == op.pseq && taken_legal));
+    expect_host_state = host_found ? hit_state : `ARD_ST_NONE;
+    host_ok = hres_valid == (op.valid && (op.kind == `ARD_OP_INSERT || op.kind == `ARD_OP_QUERY ||
+        op.kind == `ARD_OP_DELETE)) && (!hres_valid || (hres_status == expect_status &&
+        hres_state == expect_host_state &&
+        hres_age == (host_found ? op.now - hit_seen : 32'd0) &&
+        hres_rule == (host_found ? hit_rule : `ARD_RULE_NONE) &&
+        hres_timeout == (host_found ? hit_tmo : 32'd0)));
+    stats_ok = stat_inc[`ARD_STAT_EXCEPTION*INC_W+:INC_W] == INC_W'(expect_stats[0]) &&
+        stat_inc[`ARD_STAT_COLLISION*INC_W+:INC_W] == INC_W'(expect_stats[1]) &&
+        stat_inc[`ARD_STAT_INSERT*INC_W+:INC_W] == INC_W'(expect_stats[3]) &&
+        stat_inc[`ARD_STAT_REMOVE*INC_W+:INC_W] == expect_removed &&
+        (op.valid && taken ||
+         stat_inc[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] == INC_W'(expect_stats[2]));
+  end
+
+  a_seq_verdict :
+  assert property (@(posedge clk) !aresetn || verdict_ok)
+  else
+    $error(
+        "ard_ftab: verdict %h, the sequential reference expects %h (forward bit checked %b)",
+        $sampled(
+            vd_data
+        ),
+        $sampled(
+            expect_vd
+        ),
+        $sampled(
+            check_fwd
+        )
+    );
+
+  a_seq_host :
+  assert property (@(posedge clk) !aresetn || host_ok)
+  else
+    $error(
+        "ard_ftab: host status %0d state %0d, the sequential reference expects %0d state %0d",
+        $sampled(
+            hres_status
+        ),
+        $sampled(
+            hres_state
+        ),
+        $sampled(
+            expect_status
+        ),
+        $sampled(
+            expect_host_state
+        )
+    );
+
+  a_seq_stats :
+  assert property (@(posedge clk) !aresetn || stats_ok)
+  else $error("ard_ftab: statistics differ from the sequential reference");
+
+endmodule
