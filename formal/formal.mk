@@ -96,7 +96,8 @@ FORMAL_FIFO_SVA := $(addprefix $(FORMAL_SVA)/,ard_fifo_track_chk.sv ard_fifo_tra
 FORMAL_VERDICT_SVA := $(addprefix $(FORMAL_SVA)/,ard_verdict_line_chk.sv ard_verdict_line_bind.sv \
   ard_verdict_ring_chk.sv ard_verdict_ring_bind.sv)
 FTAB_FORMAL_SEQUENCE ?= host
-FORMAL_FTAB_SVA := $(addprefix $(FORMAL_SVA)/,ard_ftab_keep_chk.sv ard_ftab_keep_bind.sv)
+FORMAL_FTAB_SVA := $(addprefix $(FORMAL_SVA)/,ard_ftab_keep_chk.sv ard_ftab_keep_bind.sv \
+  ard_ftab_seq_chk.sv ard_ftab_seq_bind.sv)
 FORMAL_EPOCH_SVA := $(addprefix $(FORMAL_SVA)/,ard_label_epoch_chk.sv ard_label_epoch_bind.sv \
   ard_rfc_epoch_chk.sv ard_rfc_epoch_bind.sv)
 
