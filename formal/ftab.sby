@@ -7,7 +7,7 @@ epoch
 [options]
 forward:
 mode bmc
-depth 15
+depth 16
 --
 keep:
 mode bmc
