@@ -79,7 +79,23 @@ module ard_ftab_seq_chk #(
     logic [RULE_W-1:0]     host_rule;
     logic                  port;
     logic [`ARD_SEQ_W-1:0] pseq;
+    logic [31:0]           seq;
+    logic [31:0]           ack_number;
+    logic [31:0]           seg_end;
+    logic [15:0]           window;
+    logic [3:0]            scale;
   } op_t;
+
+  typedef struct packed {
+    logic [31:0] seg_end;
+    logic [31:0] max_end;
+    logic [31:0] max_win;
+    logic [3:0]  scale;
+    logic        unknown;
+    logic        fin;
+    logic        fin_ack;
+    logic [31:0] fin_end;
+  } record_t;
 
   // Decode each operation as it enters
   op_t entering;
@@ -137,6 +153,13 @@ module ard_ftab_seq_chk #(
     entering.host_rule = `ARD_OPB_HRULE(hop_data);
     entering.port = `ARD_OPB_PORT(hop_data);
     entering.pseq = `ARD_KEY_PSEQ(key);
+    entering.seq = `ARD_KEY_SEQ(key);
+    entering.ack_number = `ARD_KEY_ACK(key);
+    entering.seg_end = entering.seq + 32'(
+    `ARD_KEY_PAYLEN(key)
+    ) + 32'(entering.syn) + 32'(entering.fin);
+    entering.window = `ARD_KEY_WIN(key);
+    entering.scale = `ARD_KEY_WSOK(key) ? `ARD_KEY_WSCALE(key) : 4'd0;
     state_fits = (entering.tcp && entering.host_state >= `ARD_ST_SYN_SENT &&
         entering.host_state <= `ARD_ST_CLOSED) || (entering.udp &&
         (entering.host_state == `ARD_ST_UDP_NEW || entering.host_state == `ARD_ST_UDP_REPLIED)) ||
@@ -168,16 +191,17 @@ module ard_ftab_seq_chk #(
   assign op = pipe[LAT-1];
 
   // Reference table, changed one operation at a time as results leave
-  logic               ref_valid[TABLES][BUCKETS][WAYS];
-  logic [CANON_W-1:0] ref_key  [TABLES][BUCKETS][WAYS];
-  logic [   ST_W-1:0] ref_state[TABLES][BUCKETS][WAYS];
-  logic               ref_orig [TABLES][BUCKETS][WAYS];
-  logic               ref_host [TABLES][BUCKETS][WAYS];
-  logic [ RULE_W-1:0] ref_rule [TABLES][BUCKETS][WAYS];
-  logic               ref_fmark[TABLES][BUCKETS][WAYS];
-  logic [  GEN_W-1:0] ref_gen  [TABLES][BUCKETS][WAYS];
-  logic [       31:0] ref_seen [TABLES][BUCKETS][WAYS];
-  logic [       31:0] ref_tmo  [TABLES][BUCKETS][WAYS];
+  logic                  ref_valid [TABLES][BUCKETS][WAYS];
+  logic    [CANON_W-1:0] ref_key   [TABLES][BUCKETS][WAYS];
+  logic    [   ST_W-1:0] ref_state [TABLES][BUCKETS][WAYS];
+  logic                  ref_orig  [TABLES][BUCKETS][WAYS];
+  logic                  ref_host  [TABLES][BUCKETS][WAYS];
+  logic    [ RULE_W-1:0] ref_rule  [TABLES][BUCKETS][WAYS];
+  logic                  ref_fmark [TABLES][BUCKETS][WAYS];
+  logic    [  GEN_W-1:0] ref_gen   [TABLES][BUCKETS][WAYS];
+  logic    [       31:0] ref_seen  [TABLES][BUCKETS][WAYS];
+  logic    [       31:0] ref_tmo   [TABLES][BUCKETS][WAYS];
+  record_t [        1:0] ref_record[TABLES][BUCKETS][WAYS];
 
   // Timeout register of a state
   function automatic logic [31:0] state_timeout(input logic [ST_W-1:0] state);
@@ -246,14 +270,15 @@ module ard_ftab_seq_chk #(
   end
 
   // Entry that the operation hits
-  logic [ IDX_W-1:0] hit_bucket;
-  logic [  ST_W-1:0] hit_state;
-  logic              hit_orig;
-  logic              hit_host;
-  logic [ GEN_W-1:0] hit_gen;
-  logic [RULE_W-1:0] hit_rule;
-  logic [      31:0] hit_seen;
-  logic [      31:0] hit_tmo;
+  logic    [ IDX_W-1:0] hit_bucket;
+  logic    [  ST_W-1:0] hit_state;
+  logic                 hit_orig;
+  logic                 hit_host;
+  logic    [ GEN_W-1:0] hit_gen;
+  logic    [RULE_W-1:0] hit_rule;
+  logic    [      31:0] hit_seen;
+  logic    [      31:0] hit_tmo;
+  record_t [       1:0] hit_record;
 
   always_comb begin
     hit_bucket = op.index[hit_table*IDX_W+:IDX_W];
@@ -264,42 +289,205 @@ module ard_ftab_seq_chk #(
     hit_rule   = ref_rule[hit_table][hit_bucket][hit_way];
     hit_seen   = ref_seen[hit_table][hit_bucket][hit_way];
     hit_tmo    = ref_tmo[hit_table][hit_bucket][hit_way];
+    hit_record = ref_record[hit_table][hit_bucket][hit_way];
   end
 
-  // What the unit decided for a TCP packet on a live entry, which this reference takes as
-  // given because it holds no window records
-  logic            taken_remove;
-  logic            taken_reject;
-  logic [ST_W-1:0] taken_state;
+  // Run the TCP machine on the entry hit, with every compare as a signed 32-bit difference
+  logic               machine_accept;
+  logic               machine_remove;
+  logic    [ST_W-1:0] machine_state;
+  record_t [     1:0] machine_record;
+  record_t            fresh_record;
 
-  assign taken_remove = stat_inc[`ARD_STAT_REMOVE*INC_W+:INC_W] != '0;
-  assign taken_reject = stat_inc[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] != '0;
-  assign taken_state  = vd_data[`ARD_VD_STATE_LSB+:ST_W];
+  always_comb begin
+    record_t rec_s;
+    record_t rec_r;
+    logic from_orig;
+    logic lone_syn;
+    logic syn_ack;
+    logic [31:0] wins;
+    logic [31:0] wins_min1;
+    logic [31:0] max_win;
+    logic [31:0] diff;
+    logic check_1;
+    logic check_2;
+    logic check_3;
+    logic check_4;
+    logic win_grows;
+    logic end_grows;
+    logic max_end_grows;
+    logic fin_acked;
+    logic ack_is_orig_end;
+    logic ack_is_resp_end;
+    logic in_window;
+    logic rst_in_window;
+    logic fill;
+    logic fin_path;
+    logic fin_s_next;
+    logic fin_ack_r_next;
+
+    rec_s = hit_record[op.side];
+    rec_r = hit_record[!op.side];
+    from_orig = op.side == hit_orig;
+    lone_syn = op.syn && !op.ack && !op.rst && !op.fin;
+    syn_ack = op.syn && op.ack && !op.rst && !op.fin;
+
+    // Window values of the packet
+    wins = op.syn ? 32'(op.window) : 32'(op.window) << rec_s.scale;
+    wins_min1 = wins == '0 ? 32'd1 : wins;
+    max_win = rec_s.max_win != '0 ? rec_s.max_win : 32'd66000;
+
+    // Compares against the records
+    diff = op.seq - rec_s.max_end;
+    check_1 = diff[31] || diff == '0;
+    diff = op.seg_end - (rec_s.seg_end - rec_r.max_win);
+    check_2 = !diff[31];
+    diff = op.ack_number - rec_r.seg_end;
+    check_3 = diff[31] || diff == '0;
+    diff = op.ack_number - (rec_r.seg_end - max_win);
+    check_4 = !diff[31];
+    win_grows = wins > rec_s.max_win;
+    diff = op.seg_end - rec_s.seg_end;
+    end_grows = !diff[31] && diff != '0;
+    diff = op.ack_number + wins - rec_r.max_end;
+    max_end_grows = !diff[31] && diff != '0;
+    diff = op.ack_number - rec_r.fin_end;
+    fin_acked = !diff[31];
+
+    // An unknown record passes every check made against it
+    ack_is_orig_end = from_orig ? rec_s.unknown || op.ack_number == rec_s.seg_end :
+        rec_r.unknown || op.ack_number == rec_r.seg_end;
+    ack_is_resp_end = rec_r.unknown || op.ack_number == rec_r.seg_end;
+    in_window = (rec_s.unknown || check_1) && (rec_s.unknown || rec_r.unknown || check_2) &&
+        (rec_r.unknown || !op.ack || check_3) &&
+        (rec_s.unknown || rec_r.unknown || !op.ack || check_4);
+    rst_in_window = (rec_s.unknown || check_1) && (rec_s.unknown || rec_r.unknown || check_2);
+
+    // Step the state
+    machine_accept = 1'b0;
+    machine_remove = 1'b0;
+    machine_state = hit_state;
+    fill = 1'b0;
+    fin_path = 1'b0;
+    case (hit_state)
+      `ARD_ST_SYN_SENT: begin
+        if (from_orig && lone_syn) begin
+          machine_accept = 1'b1;
+          fill           = 1'b1;
+        end else if (!from_orig && syn_ack && ack_is_orig_end) begin
+          machine_accept = 1'b1;
+          fill           = 1'b1;
+          machine_state  = `ARD_ST_SYN_RECV;
+        end else if (op.rst && (from_orig || (op.ack && ack_is_orig_end))) begin
+          machine_remove = 1'b1;
+        end
+      end
+      `ARD_ST_SYN_RECV: begin
+        if (op.rst) begin
+          machine_remove = rst_in_window;
+        end else if (from_orig && op.ack && !op.syn && (rec_s.unknown || in_window) &&
+                     ack_is_resp_end) begin
+          machine_accept = 1'b1;
+          fill           = rec_s.unknown;
+          fin_path       = 1'b1;
+          machine_state  = `ARD_ST_ESTABLISHED;
+        end else if ((from_orig && lone_syn) || (!from_orig && syn_ack && ack_is_orig_end)) begin
+          machine_accept = 1'b1;
+          fill           = rec_s.unknown;
+        end
+      end
+      `ARD_ST_ESTABLISHED, `ARD_ST_CLOSING: begin
+        if (op.syn) begin
+          machine_accept = 1'b0;
+        end else if (op.rst) begin
+          machine_remove = rst_in_window;
+        end else if (rec_s.unknown || in_window) begin
+          machine_accept = 1'b1;
+          fill           = rec_s.unknown;
+          fin_path       = 1'b1;
+        end
+      end
+      `ARD_ST_CLOSED: begin
+        if (lone_syn) begin
+          machine_accept = 1'b0;
+        end else if (op.rst) begin
+          machine_remove = rst_in_window;
+        end else if (rec_s.unknown || in_window) begin
+          machine_accept = 1'b1;
+          fill           = rec_s.unknown;
+        end
+      end
+      default: machine_accept = 1'b0;
+    endcase
+
+    // Track the closing handshake
+    fin_s_next = rec_s.fin || (fin_path && op.fin);
+    fin_ack_r_next = rec_r.fin_ack || (fin_path && op.ack && rec_r.fin && fin_acked);
+    if (fin_path && op.fin) begin
+      machine_state = `ARD_ST_CLOSING;
+    end
+    if (fin_path && fin_s_next && rec_s.fin_ack && rec_r.fin && fin_ack_r_next) begin
+      machine_state = `ARD_ST_CLOSED;
+    end
+
+    // Update the records of an accepted packet
+    if (fill) begin
+      rec_s.seg_end = op.seg_end;
+      rec_s.max_end = op.seg_end + wins_min1;
+      rec_s.max_win = wins_min1;
+      rec_s.unknown = 1'b0;
+    end else begin
+      if (end_grows) begin
+        rec_s.seg_end = op.seg_end;
+      end
+      if (win_grows) begin
+        rec_s.max_win = wins;
+      end
+    end
+    if (fill && op.syn) begin
+      rec_s.scale = op.scale;
+    end
+    if (fin_path && op.fin) begin
+      rec_s.fin = 1'b1;
+      rec_s.fin_end = op.seg_end;
+    end
+    if (op.ack && max_end_grows) begin
+      rec_r.max_end = op.ack_number + wins;
+    end
+    rec_r.fin_ack = fin_ack_r_next;
+    machine_record = op.side ? {rec_s, rec_r} : {rec_r, rec_s};
+
+    // Records of a new entry, whose first packet is a lone SYN
+    fresh_record = '0;
+    fresh_record.seg_end = op.seg_end;
+    fresh_record.max_end = op.seg_end + (op.window == '0 ? 32'd1 : 32'(op.window));
+    fresh_record.max_win = op.window == '0 ? 32'd1 : 32'(op.window);
+    fresh_record.scale = op.scale;
+  end
 
   // Expected results and the entry written
-  logic                  expect_fwd;
-  logic                  check_fwd;
-  logic [`ARD_RSN_W-1:0] expect_reason;
-  logic [      ST_W-1:0] expect_vd_state;
-  logic [    RULE_W-1:0] expect_vd_rule;
-  logic [ `ARD_CS_W-1:0] expect_status;
-  logic [      ST_W-1:0] expect_host_state;
-  logic                  host_found;
-  logic [           4:0] expect_stats;
-  logic [     INC_W-1:0] expect_removed;
-  logic                  taken;
-  logic                  taken_legal;
-  logic                  write_entry;
-  logic                  write_place;
-  logic                  write_remove;
-  logic                  write_fresh;
-  logic                  write_refresh;
-  logic                  write_gen;
-  logic                  write_state;
-  logic [      ST_W-1:0] new_state;
-  logic                  new_host;
-  logic [    RULE_W-1:0] new_rule;
-  logic [          31:0] new_tmo;
+  logic                     expect_fwd;
+  logic                     check_fwd;
+  logic    [`ARD_RSN_W-1:0] expect_reason;
+  logic    [      ST_W-1:0] expect_vd_state;
+  logic    [    RULE_W-1:0] expect_vd_rule;
+  logic    [ `ARD_CS_W-1:0] expect_status;
+  logic    [      ST_W-1:0] expect_host_state;
+  logic                     host_found;
+  logic    [           4:0] expect_stats;
+  logic    [     INC_W-1:0] expect_removed;
+  logic                     write_entry;
+  logic                     write_place;
+  logic                     write_remove;
+  logic                     write_fresh;
+  logic                     write_refresh;
+  logic                     write_gen;
+  logic                     write_state;
+  logic    [      ST_W-1:0] new_state;
+  logic                     new_host;
+  logic    [    RULE_W-1:0] new_rule;
+  logic    [          31:0] new_tmo;
+  record_t [           1:0] new_record;
 
   always_comb begin
     logic from_orig;
@@ -314,8 +502,9 @@ module ard_ftab_seq_chk #(
     logic [`ARD_RSN_W-1:0] deny_reason;
     logic [ST_W-1:0] accept_state;
     logic accept;
-    logic reject;
     logic remove;
+    record_t opened;
+    record_t unknown;
 
     from_orig       = op.side == hit_orig;
     gen_stale       = hit_gen != op.gen;
@@ -337,8 +526,6 @@ module ard_ftab_seq_chk #(
     host_found      = 1'b0;
     expect_stats    = '0;
     expect_removed  = '0;
-    taken           = 1'b0;
-    taken_legal     = 1'b1;
     write_entry     = 1'b0;
     write_place     = 1'b0;
     write_remove    = 1'b0;
@@ -351,9 +538,14 @@ module ard_ftab_seq_chk #(
     new_rule        = op.rule;
     new_tmo         = '0;
     accept          = 1'b0;
-    reject          = 1'b0;
     remove          = 1'b0;
     accept_state    = hit_state;
+    new_record      = hit_record;
+
+    // Records of a new TCP entry and of a host insert
+    opened          = fresh_record;
+    unknown         = '0;
+    unknown.unknown = 1'b1;
 
     // Packets
     if (op.kind == `ARD_OP_PKT) begin
@@ -381,24 +573,21 @@ module ard_ftab_seq_chk #(
         expect_reason   = deny_reason;
         expect_vd_state = hit ? hit_state : `ARD_ST_NONE;
       end else if (hit && act_create && op.tcp && hit_state == `ARD_ST_CLOSED && lone_syn) begin
-        expect_fwd      = 1'b1;
-        expect_reason   = `ARD_RSN_FWD_FLOW;
-        expect_vd_state = `ARD_ST_SYN_SENT;
-        write_entry     = 1'b1;
-        write_fresh     = 1'b1;
-        new_state       = `ARD_ST_SYN_SENT;
-        new_tmo         = state_timeout(`ARD_ST_SYN_SENT);
+        expect_fwd           = 1'b1;
+        expect_reason        = `ARD_RSN_FWD_FLOW;
+        expect_vd_state      = `ARD_ST_SYN_SENT;
+        write_entry          = 1'b1;
+        write_fresh          = 1'b1;
+        new_state            = `ARD_ST_SYN_SENT;
+        new_tmo              = state_timeout(`ARD_ST_SYN_SENT);
+        new_record[op.side]  = opened;
+        new_record[!op.side] = unknown;
       end else if (hit) begin
         if (op.tcp) begin
-          // A reset never moves the state on, and only a reset removes the entry
-          remove = taken_remove;
-          reject = taken_reject && !taken_remove;
-          accept = !taken_remove && !taken_reject;
-          accept_state = taken_state;
-          taken = 1'b1;
-          taken_legal = !(taken_remove && taken_reject) && (op.rst || !taken_remove) &&
-              !(op.rst && accept) && (!accept || (accept_state >= `ARD_ST_SYN_SENT &&
-              accept_state <= `ARD_ST_CLOSED));
+          remove = machine_remove;
+          accept = machine_accept;
+          accept_state = machine_state;
+          new_record = machine_record;
         end else begin
           accept = 1'b1;
           if (!from_orig && hit_state == `ARD_ST_UDP_NEW) begin
@@ -449,6 +638,11 @@ module ard_ftab_seq_chk #(
           write_place     = 1'b1;
           write_fresh     = 1'b1;
           new_tmo         = state_timeout(new_state);
+          new_record      = '0;
+          if (op.tcp) begin
+            new_record[op.side]  = opened;
+            new_record[!op.side] = unknown;
+          end
         end
       end
     end
@@ -469,6 +663,8 @@ module ard_ftab_seq_chk #(
         new_host        = 1'b1;
         new_rule        = op.host_rule;
         new_tmo         = op.host_tmo;
+        unknown.scale   = 4'd14;
+        new_record      = {unknown, unknown};
       end else begin
         expect_status = `ARD_CS_TABLE_FULL;
       end
@@ -539,17 +735,19 @@ module ard_ftab_seq_chk #(
       bucket = op.index[table_number*IDX_W+:IDX_W];
       ref_valid[table_number][bucket][way] <= !write_remove;
       if (write_fresh) begin
-        ref_key[table_number][bucket][way]   <= op.canon;
+        ref_key[table_number][bucket][way] <= op.canon;
         ref_state[table_number][bucket][way] <= new_state;
-        ref_orig[table_number][bucket][way]  <= op.side;
-        ref_host[table_number][bucket][way]  <= new_host;
-        ref_rule[table_number][bucket][way]  <= new_rule;
+        ref_orig[table_number][bucket][way] <= op.side;
+        ref_host[table_number][bucket][way] <= new_host;
+        ref_rule[table_number][bucket][way] <= new_rule;
         ref_fmark[table_number][bucket][way] <= op.fmark;
-        ref_gen[table_number][bucket][way]   <= op.gen;
-        ref_seen[table_number][bucket][way]  <= op.now;
-        ref_tmo[table_number][bucket][way]   <= new_tmo;
+        ref_gen[table_number][bucket][way] <= op.gen;
+        ref_seen[table_number][bucket][way] <= op.now;
+        ref_tmo[table_number][bucket][way] <= new_tmo;
+        ref_record[table_number][bucket][way] <= new_record;
       end else begin
-        ref_state[table_number][bucket][way] <= new_state;
+        ref_record[table_number][bucket][way] <= new_record;
+        ref_state[table_number][bucket][way]  <= new_state;
         if (write_refresh) begin
           ref_seen[table_number][bucket][way] <= op.now;
         end
@@ -580,7 +778,7 @@ module ard_ftab_seq_chk #(
     vd_mask[`ARD_VD_FWD_LSB] = check_fwd;
     verdict_ok = vd_valid == (op.valid && op.kind == `ARD_OP_PKT) &&
         (!vd_valid || (((vd_data ^ expect_vd) & vd_mask) == '0 && vd_port == op.port &&
-                       vd_seq == op.pseq && taken_legal));
+                       vd_seq == op.pseq));
     expect_host_state = host_found ? hit_state : `ARD_ST_NONE;
     host_ok = hres_valid == (op.valid && (op.kind == `ARD_OP_INSERT || op.kind == `ARD_OP_QUERY ||
         op.kind == `ARD_OP_DELETE)) && (!hres_valid || (hres_status == expect_status &&
@@ -592,8 +790,7 @@ module ard_ftab_seq_chk #(
         stat_inc[`ARD_STAT_COLLISION*INC_W+:INC_W] == INC_W'(expect_stats[1]) &&
         stat_inc[`ARD_STAT_INSERT*INC_W+:INC_W] == INC_W'(expect_stats[3]) &&
         stat_inc[`ARD_STAT_REMOVE*INC_W+:INC_W] == expect_removed &&
-        (op.valid && taken ||
-         stat_inc[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] == INC_W'(expect_stats[2]));
+        stat_inc[`ARD_STAT_OUT_OF_STATE*INC_W+:INC_W] == INC_W'(expect_stats[2]);
   end
 
   a_seq_verdict :
