@@ -9,8 +9,10 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 # Proofs as name:configuration:task
 FORMAL_PROOFS := \
   ftab_forward:ftab.sby:forward \
+  ftab_forward7:ftab.sby:forward7 \
   ftab_keep:ftab.sby:keep \
   ftab_seq:ftab.sby:seq \
+  ftab_seq7:ftab.sby:seq7 \
   ftab_epoch:ftab.sby:epoch \
   epoch:epoch.sby:prove \
   vline:vline.sby:prove \

@@ -1,13 +1,19 @@
 [tasks]
 forward
+forward7
 keep
 seq
+seq7
 epoch
 
 [options]
 forward:
 mode bmc
 depth 16
+--
+forward7:
+mode bmc
+depth 17
 --
 keep:
 mode bmc
@@ -17,6 +23,10 @@ seq:
 mode bmc
 depth 18
 --
+seq7:
+mode bmc
+depth 20
+--
 epoch:
 mode prove
 depth 7
@@ -25,18 +35,25 @@ timeout 1500
 
 [engines]
 forward: smtbmc bitwuzla
+forward7: smtbmc bitwuzla
 keep: smtbmc bitwuzla
 seq: smtbmc bitwuzla
+seq7: smtbmc bitwuzla
 epoch: smtbmc bitwuzla
 
 [script]
 # Read as one unit, since the unit checker's binding uses the shared macros
 # without including their file.
 # Build the forwarding and keeping proofs with one table, and the epoch proof
-# at the full four
+# at the full four. The runs to an operation 7 cycles behind the first keep
+# some cycles between them free of operations, cycles 6 to 8 for forward7 and
+# 5 to 8 for seq7, because full runs to those depths do not finish within the
+# time limit.
 forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+forward7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=6 -G IDLE_COUNT=3
 keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 seq: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+seq7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=5 -G IDLE_COUNT=4
 epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal
 # Keep the unit checker's forwarding, window and write-port properties, whose
 # table shadow is costly, for the shorter run, and its uniqueness property
@@ -45,6 +62,9 @@ epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sv
 forward: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
 forward: select -assert-count 5 @kept
 forward: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
+forward7: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
+forward7: select -assert-count 5 @kept
+forward7: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 keep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
 keep: select -assert-count 1 @kept
 keep: chformal -remove t:$check n:*u_seq_chk.* %i
@@ -55,6 +75,9 @@ keep: chformal -remove t:$check n:*u_seq_chk.* %i
 seq: select -set kept t:$check n:*u_seq_chk.* %i
 seq: select -assert-count 3 @kept
 seq: chformal -remove t:$check n:*u_keep_chk.* %i
+seq7: select -set kept t:$check n:*u_seq_chk.* %i
+seq7: select -assert-count 3 @kept
+seq7: chformal -remove t:$check n:*u_keep_chk.* %i
 # Prove the epoch property alone, flattened so that only its cone is left
 epoch: select -set kept t:$check n:*u_ard_ftab_chk.a_own_epoch %i
 epoch: select -assert-count 1 @kept

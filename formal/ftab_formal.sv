@@ -8,6 +8,8 @@ module ftab_formal #(
     parameter int TABLES = 4,
     parameter int KEYS = 3,
     parameter int TICK_GAP = 8,
+    parameter int IDLE_FIRST = 0,
+    parameter int IDLE_COUNT = 0,
     parameter int IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1
 ) (
     input logic clk,
@@ -154,6 +156,22 @@ module ftab_formal #(
   always_comb begin
     if (is_flush) begin
       assume (sweep_wait_reg == '0);
+    end
+  end
+
+  // Keep IDLE_COUNT cycles from cycle IDLE_FIRST after reset free of
+  // operations, so that a shorter run can reach a wider distance
+  logic [7:0] cycle_reg = 8'd0;
+
+  always_ff @(posedge clk) begin
+    if (cycle_reg != 8'hff) begin
+      cycle_reg <= cycle_reg + 8'd1;
+    end
+  end
+
+  always_comb begin
+    if (int'(cycle_reg) >= IDLE_FIRST && int'(cycle_reg) < IDLE_FIRST + IDLE_COUNT) begin
+      assume (!op_valid);
     end
   end
 
