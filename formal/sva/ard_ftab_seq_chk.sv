@@ -555,6 +555,8 @@ module ard_ftab_seq_chk #(
         expect_vd_rule  = `ARD_RULE_NONE;
         expect_stats[0] = 1'b1;
       end else if (!op.policy_ok) begin
+        // Leave the forward bit of this row and of a collision unchecked, because the unit
+        // reads nopolicy_fwd and collision_fwd in its update stage, not as the operation enters
         check_fwd      = 1'b0;
         expect_reason  = `ARD_RSN_NO_POLICY;
         expect_vd_rule = `ARD_RULE_NONE;
