@@ -14,6 +14,7 @@ FORMAL_PROOFS := \
   ftab_seq:ftab.sby:seq \
   ftab_seq7:ftab.sby:seq7 \
   ftab_epoch:ftab.sby:epoch \
+  ftab_reach:ftab.sby:reach \
   epoch:epoch.sby:prove \
   vline:vline.sby:prove \
   vring:vring.sby:prove \
@@ -38,6 +39,7 @@ fi; \
 case "$$$$mode:$$$$engine" in \
   prove:abc*) kind="unbounded (PDR)" ;; \
   prove:*) kind="unbounded (k-induction, k = $$$$depth)" ;; \
+  cover:*) kind="cover, depth $$$$depth" ;; \
   bmc:*) kind="bounded, depth $$$$depth" ;; \
   *) kind="no configuration" ;; \
 esac

@@ -5,6 +5,7 @@ keep
 seq
 seq7
 epoch
+reach
 
 [options]
 forward:
@@ -31,6 +32,11 @@ epoch:
 mode prove
 depth 7
 --
+reach:
+mode cover
+depth 20
+vcd off
+--
 timeout 1500
 
 [engines]
@@ -40,6 +46,7 @@ keep: smtbmc bitwuzla
 seq: smtbmc bitwuzla
 seq7: smtbmc bitwuzla
 epoch: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 
 [script]
 # Read as one unit, since the unit checker's binding uses the shared macros
@@ -54,6 +61,7 @@ forward7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl
 keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 seq: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 seq7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=5 -G IDLE_COUNT=4
+reach: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal
 # Keep the unit checker's forwarding, window and write-port properties, whose
 # table shadow is costly, for the shorter run, and its uniqueness property
@@ -78,6 +86,10 @@ seq: chformal -remove t:$check n:*u_keep_chk.* %i
 seq7: select -set kept t:$check n:*u_seq_chk.* %i
 seq7: select -assert-count 3 @kept
 seq7: chformal -remove t:$check n:*u_keep_chk.* %i
+# Reach a late result of the harness, with no assertion left
+reach: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
+reach: select -set kept t:$check n:c_late_hit %i
+reach: select -assert-count 1 @kept
 # Prove the epoch property alone, flattened so that only its cone is left
 epoch: select -set kept t:$check n:*u_ard_ftab_chk.a_own_epoch %i
 epoch: select -assert-count 1 @kept

@@ -327,4 +327,10 @@ module ftab_formal #(
       .stat_inc    (stat_inc)
   );
 
+  // Reach a packet hit whose result leaves in cycle 18, the last one that a proof compares,
+  // so that a harness which forbids operations cannot let the bounded proofs pass unnoticed
+  c_late_hit :
+  cover property (@(posedge clk) aresetn && cycle_reg == 8'd18 && vd_valid &&
+                  vd_data[`ARD_VD_STATE_LSB+:`ARD_ST_W] != `ARD_ST_NONE);
+
 endmodule
