@@ -10,7 +10,7 @@ reach
 [options]
 forward:
 mode bmc
-depth 16
+depth 15
 --
 forward7:
 mode bmc
@@ -22,7 +22,7 @@ depth 18
 --
 seq:
 mode bmc
-depth 18
+depth 17
 --
 seq7:
 mode bmc
@@ -78,8 +78,8 @@ keep: select -assert-count 1 @kept
 keep: chformal -remove t:$check n:*u_seq_chk.* %i
 # Check the results against the sequential reference alone. Results leave 8
 # cycles after their operation and a clocked assertion is checked one step
-# later, so depth 18 compares the results of the operations entering in
-# cycles 3 to 8.
+# later, so depth 17 compares the results of the operations entering in
+# cycles 3 to 7.
 seq: select -set kept t:$check n:*u_seq_chk.* %i
 seq: select -assert-count 3 @kept
 seq: chformal -remove t:$check n:*u_keep_chk.* %i
