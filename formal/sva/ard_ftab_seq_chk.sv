@@ -2,6 +2,9 @@
 
 `include "ard_defs.vh"
 
+// The checker reads single fields of wide words, so unused bits are expected
+// verilator lint_off UNUSEDSIGNAL
+
 module ard_ftab_seq_chk #(
     parameter int BUCKETS = `ARD_FT_BUCKETS,
     parameter int WAYS = `ARD_FT_WAYS,
@@ -113,7 +116,7 @@ module ard_ftab_seq_chk #(
     logic fragment;
     key = `ARD_OPB_KEY(hop_data);
     proto = `ARD_KEY_PROTO(key);
-    icmp_type = `ARD_KEY_DPORT(key) >> 8;
+    icmp_type = key[`ARD_KEY_DPORT_LSB+8+:8];
     flags = `ARD_KEY_FLAGS(key);
     exc = `ARD_KEY_EXC(key);
     epoch = `ARD_OPB_EPOCH(hop_data);
