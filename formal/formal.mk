@@ -9,8 +9,12 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 # Proofs as name:configuration:task
 FORMAL_PROOFS := \
   ftab_forward:ftab.sby:forward \
+  ftab_forward7:ftab.sby:forward7 \
   ftab_keep:ftab.sby:keep \
+  ftab_seq:ftab.sby:seq \
+  ftab_seq7:ftab.sby:seq7 \
   ftab_epoch:ftab.sby:epoch \
+  ftab_reach:ftab.sby:reach \
   epoch:epoch.sby:prove \
   vline:vline.sby:prove \
   vring:vring.sby:prove \
@@ -35,6 +39,7 @@ fi; \
 case "$$$$mode:$$$$engine" in \
   prove:abc*) kind="unbounded (PDR)" ;; \
   prove:*) kind="unbounded (k-induction, k = $$$$depth)" ;; \
+  cover:*) kind="cover, depth $$$$depth" ;; \
   bmc:*) kind="bounded, depth $$$$depth" ;; \
   *) kind="no configuration" ;; \
 esac
@@ -95,7 +100,8 @@ FORMAL_FIFO_SVA := $(addprefix $(FORMAL_SVA)/,ard_fifo_track_chk.sv ard_fifo_tra
 FORMAL_VERDICT_SVA := $(addprefix $(FORMAL_SVA)/,ard_verdict_line_chk.sv ard_verdict_line_bind.sv \
   ard_verdict_ring_chk.sv ard_verdict_ring_bind.sv)
 FTAB_FORMAL_SEQUENCE ?= host
-FORMAL_FTAB_SVA := $(addprefix $(FORMAL_SVA)/,ard_ftab_keep_chk.sv ard_ftab_keep_bind.sv)
+FORMAL_FTAB_SVA := $(addprefix $(FORMAL_SVA)/,ard_ftab_keep_chk.sv ard_ftab_keep_bind.sv \
+  ard_ftab_seq_chk.sv ard_ftab_seq_bind.sv)
 FORMAL_EPOCH_SVA := $(addprefix $(FORMAL_SVA)/,ard_label_epoch_chk.sv ard_label_epoch_bind.sv \
   ard_rfc_epoch_chk.sv ard_rfc_epoch_bind.sv)
 

@@ -1,49 +1,99 @@
 [tasks]
 forward
+forward7
 keep
+seq
+seq7
 epoch
+reach
 
 [options]
 forward:
 mode bmc
 depth 15
 --
+forward7:
+mode bmc
+depth 17
+--
 keep:
 mode bmc
 depth 18
+--
+seq:
+mode bmc
+depth 17
+--
+seq7:
+mode bmc
+depth 20
 --
 epoch:
 mode prove
 depth 7
 --
+reach:
+mode cover
+depth 20
+vcd off
+--
 timeout 1500
 
 [engines]
 forward: smtbmc bitwuzla
+forward7: smtbmc bitwuzla
 keep: smtbmc bitwuzla
+seq: smtbmc bitwuzla
+seq7: smtbmc bitwuzla
 epoch: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 
 [script]
 # Read as one unit, since the unit checker's binding uses the shared macros
 # without including their file.
 # Build the forwarding and keeping proofs with one table, and the epoch proof
-# at the full four
-forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
-keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
-epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv ftab_formal.sv --top ftab_formal
+# at the full four. The runs to an operation 7 cycles behind the first keep
+# some cycles between them free of operations, cycles 6 to 8 for forward7 and
+# 5 to 8 for seq7, because full runs to those depths do not finish within the
+# time limit.
+forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+forward7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=6 -G IDLE_COUNT=3
+keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+seq: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+seq7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=5 -G IDLE_COUNT=4
+reach: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+epoch: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal
 # Keep the unit checker's forwarding, window and write-port properties, whose
 # table shadow is costly, for the shorter run, and its uniqueness property
 # with the entry keeping check for the longer one. Its latency and time-step
 # checks are left to simulation.
 forward: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
 forward: select -assert-count 5 @kept
-forward: chformal -remove t:$check n:*u_keep_chk.* %i
+forward: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
+forward7: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
+forward7: select -assert-count 5 @kept
+forward7: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 keep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
 keep: select -assert-count 1 @kept
+keep: chformal -remove t:$check n:*u_seq_chk.* %i
+# Check the results against the sequential reference alone. Results leave 8
+# cycles after their operation and a clocked assertion is checked one step
+# later, so depth 17 compares the results of the operations entering in
+# cycles 3 to 7.
+seq: select -set kept t:$check n:*u_seq_chk.* %i
+seq: select -assert-count 3 @kept
+seq: chformal -remove t:$check n:*u_keep_chk.* %i
+seq7: select -set kept t:$check n:*u_seq_chk.* %i
+seq7: select -assert-count 3 @kept
+seq7: chformal -remove t:$check n:*u_keep_chk.* %i
+# Reach a late result of the harness, with no assertion left
+reach: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
+reach: select -set kept t:$check n:c_late_hit %i
+reach: select -assert-count 1 @kept
 # Prove the epoch property alone, flattened so that only its cone is left
 epoch: select -set kept t:$check n:*u_ard_ftab_chk.a_own_epoch %i
 epoch: select -assert-count 1 @kept
-epoch: chformal -remove t:$check n:*u_keep_chk.* %i
+epoch: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 chformal -remove t:$check n:*u_ard_ftab_chk.* %i @kept %d
 prep -top ftab_formal
 epoch: flatten

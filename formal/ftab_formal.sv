@@ -8,6 +8,8 @@ module ftab_formal #(
     parameter int TABLES = 4,
     parameter int KEYS = 3,
     parameter int TICK_GAP = 8,
+    parameter int IDLE_FIRST = 0,
+    parameter int IDLE_COUNT = 0,
     parameter int IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1
 ) (
     input logic clk,
@@ -157,6 +159,22 @@ module ftab_formal #(
     end
   end
 
+  // Keep IDLE_COUNT cycles from cycle IDLE_FIRST after reset free of
+  // operations, so that a shorter run can reach a wider distance
+  logic [7:0] cycle_reg = 8'd0;
+
+  always_ff @(posedge clk) begin
+    if (cycle_reg != 8'hff) begin
+      cycle_reg <= cycle_reg + 8'd1;
+    end
+  end
+
+  always_comb begin
+    if (int'(cycle_reg) >= IDLE_FIRST && int'(cycle_reg) < IDLE_FIRST + IDLE_COUNT) begin
+      assume (!op_valid);
+    end
+  end
+
   // Allow packets in the port slots and the rest in the maintenance slot
   always_comb begin
     if (hop_valid) begin
@@ -276,5 +294,43 @@ module ftab_formal #(
       .hres_rule   (hres_rule),
       .hres_timeout(hres_timeout)
   );
+
+  // Results match a table that applies the operations one at a time
+  ard_ftab_seq_chk #(
+      .BUCKETS(BUCKETS),
+      .WAYS   (WAYS),
+      .TABLES (TABLES)
+  ) u_seq_chk (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .hop_valid   (hop_valid),
+      .hop_data    (hop_data),
+      .hop_canon   (hop_canon),
+      .hop_dir     (dir),
+      .hop_index   (hop_index),
+      .cls_data    (cls_data),
+      .policy_valid(policy_valid),
+      .policy_gen  (policy_gen),
+      .exc_fwd     (exc_fwd),
+      .timeouts    (timeouts_reg),
+      .init_done   (init_done),
+      .vd_valid    (vd_valid),
+      .vd_port     (vd_port),
+      .vd_seq      (vd_seq),
+      .vd_data     (vd_data),
+      .hres_valid  (hres_valid),
+      .hres_status (hres_status),
+      .hres_state  (hres_state),
+      .hres_age    (hres_age),
+      .hres_rule   (hres_rule),
+      .hres_timeout(hres_timeout),
+      .stat_inc    (stat_inc)
+  );
+
+  // Reach a packet hit whose result leaves in cycle 18, the last one that a proof compares,
+  // so that a harness which forbids operations cannot let the bounded proofs pass unnoticed
+  c_late_hit :
+  cover property (@(posedge clk) aresetn && cycle_reg == 8'd18 && vd_valid &&
+                  vd_data[`ARD_VD_STATE_LSB+:`ARD_ST_W] != `ARD_ST_NONE);
 
 endmodule
