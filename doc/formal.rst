@@ -3,8 +3,9 @@ Formal proofs
 
 SymbiYosys proves, on small configurations of the units, the properties
 that simulation is least likely to reach: that the flow table never holds a
-key twice, sees every older write and keeps every entry until something
-removes it, that every packet is classified under the bank of its own
+key twice, sees every older write, keeps every entry until something
+removes it and gives every result that a table applying the operations
+one at a time would give, that every packet is classified under the bank of its own
 epoch, that each port hands every beat out exactly L cycles after it came
 in with the verdict written for its packet, and that a FIFO neither loses,
 repeats nor reorders a word. Each proof has a harness in ``formal/`` that
@@ -46,6 +47,22 @@ failures. Run one proof with ``make formal-NAME``.
      - the same
      - bounded, depth 18
      - smtbmc with Bitwuzla
+   * - ``ftab_forward7``
+     - the same, no operations in cycles 6 to 8
+     - bounded, depth 17
+     - smtbmc with Bitwuzla
+   * - ``ftab_seq``
+     - the same
+     - bounded, depth 17
+     - smtbmc with Bitwuzla
+   * - ``ftab_seq7``
+     - the same, no operations in cycles 5 to 8
+     - bounded, depth 20
+     - smtbmc with Bitwuzla
+   * - ``ftab_reach``
+     - the same
+     - cover, depth 20
+     - smtbmc with Bitwuzla
    * - ``ftab_epoch``
      - the same, 4 tables of 2 buckets by 2 ways
      - unbounded, k-induction with k = 7
@@ -74,8 +91,9 @@ failures. Run one proof with ``make formal-NAME``.
 Results
 -------
 
-The table gives one run of ``make formal JOBS=3``. Every proof passed. The
-run took 9 minutes on a build machine shared with other jobs (a load of
+The table gives one run of ``make formal JOBS=3`` that was made before
+``ftab_forward7``, ``ftab_seq``, ``ftab_seq7`` and ``ftab_reach`` were
+added. Every proof passed. The run took 9 minutes on a build machine shared with other jobs (a load of
 about 20 on 8 cores), and 11.1 minutes of processor time in all. The two
 bounded flow-table proofs take most of it and run side by side, and the
 longer of them needs 5.6 minutes of processor time, so on three free cores
@@ -121,6 +139,34 @@ the run takes about 6 minutes.
      - 34
      - 16
 
+The four later runs have so far been run one at a time with ``make
+formal-NAME``, beside other jobs on the same machine. Each passed, and
+``ftab_reach`` reached its cover.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall time (s)
+     - Processor time (s)
+   * - ``ftab_forward7``
+     - pass
+     - 273
+     - 161
+   * - ``ftab_seq``
+     - pass
+     - 200
+     - 188
+   * - ``ftab_seq7``
+     - pass
+     - 166
+     - 153
+   * - ``ftab_reach``
+     - reached
+     - 67
+     - 35
+
 The flow-table proofs stop at 25 minutes and every other proof at 15
 minutes, and a proof stopped that way fails. The limits are far above the
 run times because CI runs the proofs beside the tests on a loaded machine.
@@ -154,13 +200,21 @@ the results of a table that applies the operations one at a time. The
 properties of ``ard_ftab_chk`` are read through the unit's own binding,
 which follows the unit's RTL, so the harness itself needs no internal name.
 
-All three flow-table proofs use this harness. ``ftab_forward`` proves the
+All the flow-table proofs use this harness. ``ftab_forward`` proves the
 first three rows below and ``a_one_writer``, ``ftab_keep`` proves the
-uniqueness and keeping properties, and ``ftab_epoch`` proves the policy
-row. They are split because the table shadow that the forwarding check
-keeps costs most of the run time.
+uniqueness and keeping properties, ``ftab_seq`` proves the rows of the
+sequential reference and ``ftab_epoch`` the policy row. They are split
+because the table shadow that the forwarding check keeps costs most of
+the run time. ``ftab_forward7`` and ``ftab_seq7`` prove the rows of
+``ftab_forward`` and ``ftab_seq`` once more for operations 6 and 7
+cycles apart. To finish within the time limit they keep a few cycles
+between the two free of operations, which the harness parameters
+``IDLE_FIRST`` and ``IDLE_COUNT`` set. ``ftab_reach`` is a cover run. It
+shows that the harness reaches a packet hit whose result leaves in cycle
+18, the last result that a proof compares, so a harness that forbids
+operations cannot let the bounded proofs pass unnoticed.
 
-The two bounded proofs use one table instead of the 4 of the real unit,
+The bounded proofs use one table instead of the 4 of the real unit,
 so that they reach deeper in less time. Every table has its own copy of
 the same read, forwarding and write-back logic, and an absent table reads
 as empty and counts as full, so one table shows every forwarding path. With one table a key that
@@ -200,6 +254,16 @@ an expected placement.
        inserted state, rule and timeout, unless a delete, an insert or a
        packet of the key or a flush came in between
      - ``a_keep_found`` in ``ard_ftab_keep_chk``
+   * - Every verdict of a packet (forward bit, reason, rule, state, port
+       and sequence number) is that of a table that applies the
+       operations one at a time
+     - ``a_seq_verdict`` in ``ard_ftab_seq_chk``
+   * - Every host result (status, state, age, rule and timeout) is that
+       of the same table
+     - ``a_seq_host`` in ``ard_ftab_seq_chk``
+   * - The exception, collision, out-of-state, insert and remove
+       increments, scans included, are those of the same table
+     - ``a_seq_stats`` in ``ard_ftab_seq_chk``
 
 The last property is the one against loss. An entry may leave or change
 only by the operations that the specification lists: expiry, an RST or FIN
@@ -209,9 +273,20 @@ checker drops a query that comes after the entry's timeout, and every
 other operation, including inserts, packets and scans of colliding keys,
 must leave the entry in place.
 
-``ftab_forward`` and ``ftab_keep`` are bounded. The test plan gives their
-depths and the operations and forwarding distances that those depths
-reach, in its section on formal proofs. ``ftab_epoch`` is unbounded,
+The checker ``ard_ftab_seq_chk`` is the sequential reference. It holds
+its own table of entries with both TCP window records and applies each
+operation to it when the operation's result leaves the unit, 8 cycles
+after it entered, so it applies them in order and with no forwarding.
+It predicts hit or miss, placement and a full candidate set, expiry,
+flush, the scanner's reclaim and rewrites, revalidation, host commands
+and the TCP, UDP and ICMP states. The forward bit of a no-policy or
+collision verdict is not compared, because the unit reads those two
+settings in its update stage, 5 cycles after the operation enters, while
+the harness changes them freely.
+
+The flow-table proofs other than ``ftab_epoch`` are bounded. The test
+plan gives their depths and the operations and forwarding distances that
+those depths reach, in its section on formal proofs. ``ftab_epoch`` is unbounded,
 because its property depends only on the 5 stages between the entry and
 the update stage, so an induction of 7 steps closes it.
 
@@ -221,10 +296,10 @@ microseconds within the depth, so larger timeouts behave alike. Host
 timeouts lie between 992 and 1,007, around the lowest valid value of
 1,000. The TCP sequence, acknowledgment, window and length fields keep 4
 bits, so sequence wrap is not covered. The proofs leave out reset after
-the first cycle and the verdict and host result values beyond those named
-above. The collision action is covered, because the two other keys can
-fill the one bucket of a key. The unit testbench checks these against
-the reference model.
+the first cycle and changes of the timeout registers while operations
+are in flight. The collision action is covered, because the two other
+keys can fill the one bucket of a key. The unit testbench checks what
+the proofs leave out against the reference model.
 
 Epoch
 -----
@@ -352,11 +427,12 @@ them. Each set runs in one four-state test, which ``make test`` runs.
      - ``formal_verdict_4state`` (the slot and verdict testbench)
      - every ``ard_verdict_port``, the ring checker following sequence
        number 3
-   * - ``ard_ftab_keep_chk``
+   * - ``ard_ftab_keep_chk``, ``ard_ftab_seq_chk``
      - ``formal_ftab_4state`` (the flow-table testbench, ``host``
        sequence, which inserts and queries keys)
      - ``ard_ftab``, following the first host insert and every later one
-       once the last is spoiled
+       once the last is spoiled, and the sequential reference on
+       ``ard_ftab`` at its full size
    * - ``ard_label_epoch_chk``, ``ard_rfc_epoch_chk``
      - ``formal_top_4state`` (the top-level ``smoke`` test)
      - ``ard_label`` and ``ard_rfc``
