@@ -52,8 +52,7 @@ Tests
        last microsecond before they expire and the first after, at the
        wrap and about 1 ms after it, holds timeouts of 2^31 - 1 to
        3,600,000,000 us across the wrap, and puts scanner steps on both
-       sides of it. The
-       sequences ``expiry``, ``scan``, ``adjacent``, ``bucket``, ``host``,
+       sides of it. The sequences ``expiry``, ``scan``, ``adjacent``, ``bucket``, ``host``,
        ``flush`` and ``random`` run again with the wrap inside them
    * - ``ftab_smoke``, ``ftab_age``
      - Flow-table smoke test in the full layout and at 2 buckets by 2 ways,
@@ -179,8 +178,11 @@ Mutants and proofs
 ``make mutants`` runs every row of the mutation table against its test
 on a copy of the RTL. It killed 29 of the 30 rows, and row m17 is waived
 because its equivalence proof no longer finishes (the mutation document
-gives the reason). ``make formal`` runs the eight proofs listed below,
-which all pass.
+gives the reason). ``make formal`` runs the ten proofs and the cover run
+listed below. The eight proofs of its last whole run all passed. The
+proofs ``ftab_forward7``, ``ftab_seq`` and ``ftab_seq7`` and the cover
+run ``ftab_reach`` were added later and have passed when run one at a
+time (``make formal-NAME``).
 
 Running coverage
 ----------------
@@ -386,7 +388,7 @@ Features
      - ``cp_flow_revalidated``, ``cp_flow_revalidate_removed``,
        ``cp_reason_revalidate``, ``cp_commit_waits_reval``
    * - Scanner and expiry
-     - ``ageing``, ``ftab``, ``ftab_age``, ``review_idle``
+     - ``ageing``, ``ftab``, ``ftab_age``, ``ftab_wrap``, ``review_idle``
      - ``cp_ftab_expired_match``, ``cp_ftab_expire_between``,
        ``cp_ftab_scan_before_hit``
    * - Flush
@@ -628,6 +630,25 @@ four-state test named in the last column.
        operation, at 1 table
      - bounded, depth 18
      - ``formal_ftab_4state``
+   * - ``ftab_forward7``
+     - The same as ``ftab_forward`` for operations 6 and 7 cycles apart,
+       with cycles 6 to 8 free of operations
+     - bounded, depth 17
+     - ``formal_ftab_4state`` with the unit checker
+   * - ``ftab_seq``
+     - Every verdict, host result and statistics increment is that of a
+       table that applies the operations one at a time, at 1 table
+     - bounded, depth 17
+     - ``formal_ftab_4state``
+   * - ``ftab_seq7``
+     - The same for operations 6 and 7 cycles apart, with cycles 5 to 8
+       free of operations
+     - bounded, depth 20
+     - ``formal_ftab_4state``
+   * - ``ftab_reach``
+     - The harness reaches a packet hit whose result leaves in cycle 18
+     - cover, depth 20
+     - none
    * - ``ftab_epoch``
      - The flow table decides with the policy state of each operation's own
        epoch, at 4 tables
@@ -651,7 +672,7 @@ four-state test named in the last column.
      - unbounded (PDR)
      - ``formal_fifo_4state``
 
-The flow-table proofs ``ftab_forward`` and ``ftab_keep`` are bounded,
+The flow-table proofs other than ``ftab_epoch`` are bounded,
 because an induction would need an invariant for every register of the
 pipeline and for the wide entries of the table. Their depths count cycles
 from reset. The reset and the sweep of the 2 buckets take cycles 0 to 2, so
@@ -663,24 +684,32 @@ write-back stage and the stage after it, whose write reaches the RAM in the
 cycle of the read. An operation 7 or more cycles younger reads the written
 RAM.
 
-``ftab_forward`` (depth 15, cycles 0 to 14) checks the view of every
-operation that enters in cycles 3 to 9 at its update stage. These seven
-operations meet every forwarding distance from 1 to 6 cycles, which
-includes back-to-back packets of one flow from the two ports, every spacing
-of one to four cycles on one bucket and the write-back forwarding. The
-harness steps the time first for an operation that enters in cycle 10, so
-all seven share one microsecond, and ``ftab_keep`` covers the operations
-that meet across a time step. The first read of a bucket written back to
-the RAM (distance 7) reaches an update stage in cycle 15, which this proof
-does not reach. ``ftab_keep`` covers that path, because a write there from
-a stale view that placed a key a second time fails its uniqueness check,
-which follows every write up to cycle 17.
+A clocked assertion fails in the step after the one whose values break
+it, so a proof of depth d checks the values of cycles 0 to d - 2. The
+harness steps the time first for an operation that enters in cycle 10,
+so the operations that ``ftab_forward`` and ``ftab_seq`` check share one
+microsecond, and only the other bounded proofs reach an operation after
+a time step.
 
-``ftab_keep`` (depth 18, cycles 0 to 17) checks the write of every
-operation that enters in cycles 3 to 11, nine operations that meet every
-forwarding distance and the RAM path, for a key held twice. Its keeping
-check needs a host insert, a later query of the same key three or six
-cycles on (the next maintenance slots) and the query's result 8 cycles
-after that, so the depth allows an insert in cycle 3, one more maintenance
-operation of another key (an insert, a delete, a query or a scan) and four
-packets in between, and a query in cycle 9.
+``ftab_forward`` (depth 15) checks the view of every operation that
+enters in cycles 3 to 8 at its update stage, which it reaches in cycles
+8 to 13. These six operations meet every forwarding distance from 1 to 5
+cycles, which includes back-to-back packets of one flow from the two
+ports and every spacing of one to four cycles on one bucket.
+``ftab_forward7`` (depth 17) allows operations in cycles 3 to 5, 9 and
+10 only. Among them are the write-back forwarding (distance 6) and the
+first read of a bucket written back to the RAM (distance 7, from cycle 3
+to cycle 10).
+
+``ftab_keep`` (depth 18) checks the write of every operation that enters
+in cycles 3 to 10, eight operations that meet every forwarding distance
+and the RAM path, for a key held twice. Its keeping check needs a host
+insert, a query of the same key in a later maintenance slot and the
+query's result 8 cycles after that, so the depth allows an insert in
+cycles 3 to 5 and its query three cycles later, up to cycle 8.
+
+``ftab_seq`` (depth 17) compares the results of the operations that
+enter in cycles 3 to 7, which leave in cycles 11 to 15. ``ftab_seq7``
+(depth 20) compares the results of operations in cycles 3, 4, 9 and 10,
+so the one in cycle 10 reads back from the RAM what the one in cycle 3
+wrote.
