@@ -16,17 +16,22 @@ No test is known to fail.
 Bounded flow-table proofs
 -------------------------
 
-The flow-table proofs of ``make formal`` run on one table of 2 buckets
-by 2 ways and are bounded: ``ftab_forward`` at depth 15 and ``ftab_keep``
-at depth 18 from reset. ``ftab_forward`` checks that the update stage
-sees the table as a sequential table would, for operations 1 to 6 cycles
-apart, the write-back distance included. An operation 7 cycles behind
-another reads the written RAM, and that case is covered only by the
-uniqueness check of ``ftab_keep``. No harness compares the results with
-a reference that applies the operations one at a time. The harness
+Every flow-table proof of ``make formal`` except ``ftab_epoch`` is
+bounded and runs on one table of 2 buckets by 2 ways. ``ftab_forward``
+(depth 15) checks that the update stage sees the table as a sequential
+table would, for operations 1 to 5 cycles apart, and ``ftab_seq`` (depth
+17) compares every result of the operations that enter in cycles 3 to 7
+with a reference that applies them one at a time. Operations 6 and 7
+cycles apart are checked by ``ftab_forward7`` (depth 17) and
+``ftab_seq7`` (depth 20) only with some cycles between them kept free of
+operations (cycles 6 to 8 and 5 to 8), because full runs to those depths
+do not finish within the time limit. An operation 7 cycles behind
+another is the first to read the bucket back from the RAM. The harness
 narrows TCP numbers and timeouts to 4 bits, so sequence wrap is left to
 simulation, and the choice of the emptiest candidate across tables is
-left to the unit testbench.
+left to the unit testbench. The reference does not check the forward bit
+of a no-policy or collision verdict, because the unit reads those
+settings in its update stage.
 
 One counterexample was seen with a timeout register of 0 us, which the
 specification refuses (registers take 1,000 us and more): an ACK one
