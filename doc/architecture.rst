@@ -338,9 +338,15 @@ Timing
 The whole design is synthesized at full size with the RAM macros
 (``make synth``) at the slow corner of ASAP7 against a 2,222 ps clock,
 and the flow table with its state function alone with its bucket RAMs as
-black boxes (``make syn-ftab``, 2,220 ps). Both use one set of synthesis
-options, listed under Synthesis in the Tool flow document. The layout
-runs at reduced sizes and is described in the known issues.
+black boxes (``make syn-ftab``, 2,220 ps). The parser and the label
+search are also synthesized alone (``make syn-parse``,
+``make syn-label``, 2,222 ps). The parser's constraints keep the top's
+delays on its beats, and at the key output they leave 700 ps for the
+slot queue's push and entry enables and 300 ps for the key bits. The
+label search runs at full size with its node RAMs as macros, and its
+ports keep 150 ps for the neighbouring registers. All use one set of
+synthesis options, listed under Synthesis in the Tool flow document. The
+layout runs at reduced sizes and is described in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -363,6 +369,18 @@ runs at reduced sizes and is described in the known issues.
      - 350
      - 446,090
      - 0.069 mm2
+   * - ``make syn-parse``
+     - +237.3 ps
+     - 0
+     - 0
+     - 50,226
+     - 0.0080 mm2
+   * - ``make syn-label``
+     - +358.1 ps
+     - 0
+     - 0
+     - 90,535
+     - 0.270 mm2, 120 macros
 
 These are the figures of this revision. ``make synth`` meets the clock.
 Its worst paths are the header stage of the port 1 parser
@@ -397,6 +415,17 @@ flagged a stage before the window sums, so that no compare precedes
 their carry chains. The write-back merge reads its own copies of the
 written way and entry, because their fan-out over every way of the
 image would otherwise slow the copies that the loop reads.
+
+The IPv6 extension-header walk takes up to four headers in two cycles,
+so each cycle holds two header steps. A cycle ahead, the slot decode
+registers the fields of every 4-byte slot where a header can start:
+the next-header byte, the faults, the L4 index after the header and the
+one-hot pointer of the header that follows. A step then only selects
+with its one-hot pointer, and it moves the pointer whether or not the
+header has failed, because a finished walk reads the pointer no more.
+The index after a fragment header is a constant of each slot. The walk
+has no adder or decoder, at the cost of about 1,200 registers per
+parser, and in ``make syn-parse`` its worst path keeps +925.9 ps.
 
 The label search compares the address with the eight boundaries of a
 node in 32-bit chunks while the node leaves its RAM, and joins the
