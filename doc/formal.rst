@@ -4,12 +4,13 @@ Formal proofs
 SymbiYosys proves, on small configurations of the units, the properties
 that simulation is least likely to reach: that the flow table never holds a
 key twice, sees every older write, keeps every entry until something
-removes it and gives every result that a table applying the operations
-one at a time would give, that every packet is classified under the bank of its own
-epoch, that each port hands every beat out exactly L cycles after it came
-in with the verdict written for its packet, and that a FIFO neither loses,
-repeats nor reorders a word. Each proof has a harness in ``formal/`` that
-drives the unit's inputs freely within the limits the specification sets.
+removes it and gives every result that a table applying the operations one
+at a time would give, that every packet is classified under the bank of its
+own epoch, that each port hands every beat out exactly L cycles after it
+came in with the verdict written for its packet, and that a FIFO neither
+loses, repeats nor reorders a word. Each proof has a harness in ``formal/``
+that drives the unit's inputs freely within the limits the specification
+sets.
 
 Every proved property is also a concurrent assertion in a bound checker,
 either the unit's own checker in ``rtl/sva/`` or a checker of the formal
@@ -93,11 +94,12 @@ Results
 
 The table gives one run of ``make formal JOBS=3`` that was made before
 ``ftab_forward7``, ``ftab_seq``, ``ftab_seq7`` and ``ftab_reach`` were
-added. Every proof passed. The run took 9 minutes on a build machine shared with other jobs (a load of
-about 20 on 8 cores), and 11.1 minutes of processor time in all. The two
-bounded flow-table proofs take most of it and run side by side, and the
-longer of them needs 5.6 minutes of processor time, so on three free cores
-the run takes about 6 minutes.
+added. Every proof passed. The run took 9 minutes on a build machine shared
+with other jobs (a load of about 20 on 8 cores), and 11.1 minutes of
+processor time in all. The two bounded flow-table proofs took most of it
+and ran side by side, and the longer of them needed 5.6 minutes of
+processor time, so on three free cores that run would take about 6
+minutes.
 
 .. list-table::
    :header-rows: 1
@@ -139,8 +141,8 @@ the run takes about 6 minutes.
      - 34
      - 16
 
-The four later runs have so far been run one at a time with ``make
-formal-NAME``, beside other jobs on the same machine. Each passed, and
+The four runs added since were each made alone with ``make formal-NAME``,
+beside other jobs on the same machine. Each proof passed, and
 ``ftab_reach`` reached its cover.
 
 .. list-table::
@@ -214,12 +216,12 @@ shows that the harness reaches a packet hit whose result leaves in cycle
 18, the last result that a proof compares, so a harness that forbids
 operations cannot let the bounded proofs pass unnoticed.
 
-The bounded proofs use one table instead of the 4 of the real unit,
-so that they reach deeper in less time. Every table has its own copy of
-the same read, forwarding and write-back logic, and an absent table reads
-as empty and counts as full, so one table shows every forwarding path. With one table a key that
-is held twice sits in the two ways of its one bucket, where
-``a_key_unique`` sees it as it would across tables. The choice of the
+The bounded proofs use one table instead of the 4 of the real unit, so that
+they reach deeper in less time. Every table has its own copy of the same
+read, forwarding and write-back logic, and an absent table reads as empty
+and counts as full, so one table shows every forwarding path. With one
+table a key that is held twice sits in the two ways of its one bucket,
+where ``a_key_unique`` sees it as it would across tables. The choice of the
 emptiest candidate among tables is left to the unit testbench. The small
 configurations do not pass the directed smoke test, because some of its
 cases expect room in a table that is absent. The proofs do not depend on
@@ -265,13 +267,13 @@ an expected placement.
        increments, scans included, are those of the same table
      - ``a_seq_stats`` in ``ard_ftab_seq_chk``
 
-The last property is the one against loss. An entry may leave or change
-only by the operations that the specification lists: expiry, an RST or FIN
-close and a failed revalidation (the last three by a packet of the key), a
-host delete, a host insert of the key, which rewrites it, and a flush. The
-checker drops a query that comes after the entry's timeout, and every
-other operation, including inserts, packets and scans of colliding keys,
-must leave the entry in place.
+The keeping property (``a_keep_found``) is the one against loss. An entry
+may leave or change only by the operations that the specification lists:
+expiry, an RST or FIN close and a failed revalidation (the last three by a
+packet of the key), a host delete, a host insert of the key, which rewrites
+it, and a flush. The checker drops a query that comes after the entry's
+timeout, and every other operation, including inserts, packets and scans of
+colliding keys, must leave the entry in place.
 
 The checker ``ard_ftab_seq_chk`` is the sequential reference. It holds
 its own table of entries with both TCP window records and applies each
