@@ -175,14 +175,14 @@ The results below are at seed 1.
 Mutants and proofs
 ------------------
 
-``make mutants`` runs every row of the mutation table against its test
-on a copy of the RTL. It killed 29 of the 30 rows, and row m17 is waived
+``make mutants`` runs every row of the mutation table against its test on
+a copy of the RTL. It killed 29 of the 30 rows, and row m17 is waived
 because its equivalence proof no longer finishes (the mutation document
 gives the reason). ``make formal`` runs the ten proofs and the cover run
 listed below. The eight proofs of its last whole run all passed. The
-proofs ``ftab_forward7``, ``ftab_seq`` and ``ftab_seq7`` and the cover
-run ``ftab_reach`` were added later and have passed when run one at a
-time (``make formal-NAME``).
+proofs ``ftab_forward7``, ``ftab_seq`` and ``ftab_seq7`` were added later
+and passed when each was run alone (``make formal-NAME``), and the cover
+run ``ftab_reach`` was reached in the same way.
 
 Running coverage
 ----------------
@@ -672,17 +672,17 @@ four-state test named in the last column.
      - unbounded (PDR)
      - ``formal_fifo_4state``
 
-The flow-table proofs other than ``ftab_epoch`` are bounded,
-because an induction would need an invariant for every register of the
-pipeline and for the wide entries of the table. Their depths count cycles
-from reset. The reset and the sweep of the 2 buckets take cycles 0 to 2, so
-the first operation enters in cycle 3. An operation that enters in cycle c
-reads the RAM in cycle c, is in the update stage in cycle c + 5, writes back
-in cycle c + 6 and gives its result in cycle c + 8. Forwarding covers the 6
+The flow-table proofs other than ``ftab_epoch`` are bounded, because an
+induction would need an invariant for every register of the pipeline and
+for the wide entries of the table. Their depths count cycles from reset.
+The reset and the sweep of the 2 buckets take cycles 0 to 2, so the first
+operation enters in cycle 3. An operation that enters in cycle c reads the
+RAM in cycle c, is in the update stage in cycle c + 5, writes back in
+cycle c + 6 and gives its result in cycle c + 8. Forwarding covers the 6
 older operations in the four stages after the read, the update stage, the
-write-back stage and the stage after it, whose write reaches the RAM in the
-cycle of the read. An operation 7 or more cycles younger reads the written
-RAM.
+write-back stage and the stage after it, whose write reaches the RAM in
+the cycle of the read. An operation 7 or more cycles younger reads the
+written RAM.
 
 A clocked assertion fails in the step after the one whose values break
 it, so a proof of depth d checks the values of cycles 0 to d - 2. The
