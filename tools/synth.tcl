@@ -16,6 +16,7 @@ array set option {
   paths 400
   root .
   stages ""
+  keep ""
 }
 foreach word $argv {
   set split [string first = $word]
@@ -83,6 +84,11 @@ puts "synth: [llength $sources] source files for $option(top)"
 set_thread_count $option(threads)
 set_design_rules -same_polarity
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $option(libs)
+
+# Keep the named units as modules with the ports of the text
+if {$option(keep) ne ""} {
+  set_keep_hierarchy -in_place {*}$option(keep)
+}
 
 # Read and link the design
 set read_words [list -top $option(top)]
