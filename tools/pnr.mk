@@ -35,7 +35,12 @@ pnr: pnr-flow
 	$(MAKE) --no-print-directory pnr-equiv || status=1; \
 	exit $$status
 
-# Synthesis of the reduced top with the options of make synth
+# Synthesis of the reduced top with the options of make synth. The units
+# stay modules with the ports of their text, so that each can be proved
+# equal to its RTL on its own.
+PNR_KEEP_UNITS = ard_parse ard_slot ard_label ard_rfc ard_ovl ard_hash \
+  ard_ftab ard_age ard_verdict ard_ctl
+
 pnr-synth:
 	@for file in $(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS) syn/ard_top.sdc tools/synth.tcl; do \
 	  test -f $$file || { echo "pnr-synth: missing $$file"; exit 1; }; done
@@ -45,7 +50,7 @@ pnr-synth:
 	  top=$(REDUCED_TOP) root=$(PNR_ROOT) files=$(PNR_ROOT)/$(REDUCED_LIST) \
 	  sdc=$(PNR_ROOT)/syn/ard_top.sdc threads=$(PNR_SYNTH_THREADS) netlist=$(PNR_NETLIST) \
 	  libs="$(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS)" define=$(RAM_MACRO_DEFINE) \
-	  parameter="$(REDUCED_PARAMS)" stages=$(PNR_BUILD)/synth/stages > synth.log 2>&1 \
+	  parameter="$(REDUCED_PARAMS)" stages=$(PNR_BUILD)/synth/stages keep="$(PNR_KEEP_UNITS)" > synth.log 2>&1 \
 	  || { tail -30 synth.log; exit 1; }
 	@grep -E "FLOW-04[0-9]|^worst slack" $(PNR_BUILD)/synth/synth.log | sed 's/^/    /'
 	@test -s $(PNR_NETLIST) || { echo "pnr-synth: no netlist"; exit 1; }
