@@ -70,51 +70,41 @@ pnr-flow: pnr-synth
 pnr-report:
 	$(PYTHON) pnr/pnr_report.py $(PNR_BUILD)/flow $(PNR_NICKNAME)
 
-# Equivalence of the routed netlist with the RTL of the same sizes. eqcheck
-# refuses inputs in its working folder, so they go one folder below. The
-# macros come from their libraries in both designs and are compared at
-# their pins. The reference's own box file is left out, because the
-# synthesis stages that guide the search cannot read it.
+# Equivalence of the routed netlist with the RTL of the same sizes, unit
+# by unit. The whole flat top found no answer within its budget, so each
+# unit that synthesis kept is proved against its own text, and then the
+# top with the units as boxes. The macros come from their libraries and
+# are compared at their pins. Each unit takes the reduced sizes that the
+# top hands it.
 PNR_EQ_DIR := $(PNR_BUILD)/eqcheck
+PNR_EQ_NETLIST ?= $(PNR_ROUTED)
 PNR_EQ_WALL ?= 1800
 PNR_EQ_THREADS ?= 2
+PNR_EQ_RSS_GB ?= 8
+PNR_EQ_UNITS = u_parse0:ard_parse:PORT=0 u_parse1:ard_parse:PORT=1 u_slot:ard_slot \
+  u_label:ard_label:$(call reduced_words,L3_DEPTH=LBL_L3_DEPTH L4_DEPTH=LBL_L4_DEPTH) \
+  u_rfc:ard_rfc:$(call reduced_words,PORT_DEPTH=RFC_PORT_DEPTH PROTO_DEPTH=RFC_PROTO_DEPTH \
+    T1_DEPTH=RFC_T1_DEPTH T2_DEPTH=RFC_T2_DEPTH T3_DEPTH=RFC_T3_DEPTH) \
+  u_ovl:ard_ovl:$(call reduced_words,RULES=OVL_RULES) u_hash:ard_hash \
+  u_ftab:ard_ftab:$(call reduced_words,BUCKETS=FT_BUCKETS WAYS=FT_WAYS) \
+  u_age:ard_age:$(call reduced_words,BUCKETS=FT_BUCKETS) \
+  u_verdict:ard_verdict:$(call reduced_words,CNT_RULES=CNT_RULES) u_ctl:ard_ctl
+reduced_words = $(subst $(space),$(comma),$(strip $(foreach pair,$(1),\
+  $(word 1,$(subst =, ,$(pair)))=$(call reduced_value,$(word 2,$(subst =, ,$(pair)))))))
+empty :=
+space := $(empty) $(empty)
+comma := ,
 
 pnr-equiv:
-	@test -f $(PNR_ROUTED) || { echo "pnr-equiv: missing routed netlist $(PNR_ROUTED)"; exit 1; }
-	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
-	@echo "pnr-equiv: writing the reference of reduced $(REDUCED_TOP)"
-	$(GATESYN) ref --top $(REDUCED_TOP) $(addprefix -I ,$(INCLUDE_DIRS)) -D $(RAM_MACRO_DEFINE) \
-	  $(addprefix -G ,$(REDUCED_PARAMS)) $(addprefix --blackbox ,$(PNR_MACRO_NAMES)) \
-	  $(addprefix --lib ,$(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS)) \
-	  --findings $(PNR_EQ_DIR)/in/ref.found -o $(PNR_EQ_DIR)/in/ref.v \
-	  $(MACRO_MODEL_FILES) -f $(REDUCED_LIST) > $(PNR_EQ_DIR)/ref.log 2>&1 \
-	  || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
-	@test -d $(PNR_BUILD)/synth/stages || { echo "pnr-equiv: missing the synthesis stages"; exit 1; }
-	cp $(PNR_ROUTED) $(PNR_EQ_DIR)/in/final.v
-	cp -r $(PNR_BUILD)/synth/stages $(PNR_EQ_DIR)/in/stages
-	@{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v']"; \
-	  echo "  - ['in/final.v']"; \
-	  echo "verilog_design1_top: '$(REDUCED_TOP)'"; \
-	  echo "verilog_design2_top: '$(REDUCED_TOP)'"; \
-	  echo "liberty_files: [$$(echo $(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS) | sed 's/ /, /g')]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: dont_care"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['aclk']"; \
-	  echo "reset: {aresetn: 0}"; \
-	  echo "reset_cycles: 2"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(PNR_EQ_THREADS)"; \
-	  echo "budget_rss_gb: 8"; \
-	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
-	  echo "report_json: report.json"; \
-	  echo "log_file: eqcheck.log"; } > $(PNR_EQ_DIR)/job.yaml
-	@echo "pnr-equiv: proving the routed netlist equal to the RTL"
-	@cd $(PNR_EQ_DIR) && status=0 && { $(EQCHECK) --config job.yaml > run.log 2>&1 || status=$$?; }; \
-	  tail -5 run.log; \
-	  if [ $$status -eq 0 ]; then echo "pnr-equiv: PASS, routed netlist equal to the RTL"; \
-	  else echo "pnr-equiv: FAIL, exit $$status (1 not equal, 2 no answer, 3 to 5 refused or not run)"; exit 1; fi
+	@test -f $(PNR_EQ_NETLIST) || { echo "pnr-equiv: missing netlist $(PNR_EQ_NETLIST)"; exit 1; }
+	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)
+	@echo "pnr-equiv: proving $(PNR_EQ_NETLIST) equal to the RTL, unit by unit"
+	@EQ_NETLIST=$(abspath $(PNR_EQ_NETLIST)) EQ_DIR=$(PNR_EQ_DIR) EQ_TOP=$(REDUCED_TOP) \
+	  EQ_UNITS="$(PNR_EQ_UNITS)" EQ_LIBS="$(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS)" \
+	  EQ_MACROS="$(PNR_MACRO_NAMES)" EQ_PARAMS="$(REDUCED_PARAMS)" \
+	  EQ_SOURCES="$(addprefix -I ,$(INCLUDE_DIRS)) -D $(RAM_MACRO_DEFINE) $(MACRO_MODEL_FILES) -f $(REDUCED_LIST)" \
+	  EQ_WALL=$(PNR_EQ_WALL) EQ_THREADS=$(PNR_EQ_THREADS) EQ_RSS_GB=$(PNR_EQ_RSS_GB) \
+	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) bash tools/equiv_units.sh
 
 # Netlist simulations in Poppy from X, with the kit's cell models
 PNR_SIM_NETLIST ?= $(PNR_NETLIST)
