@@ -3,7 +3,7 @@
 
 set -u
 
-# Settings from tools/pnr.mk
+# Take the settings from the make include
 netlist=${EQ_NETLIST:?}
 folder=${EQ_DIR:?}
 top=${EQ_TOP:?}

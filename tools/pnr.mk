@@ -95,16 +95,21 @@ empty :=
 space := $(empty) $(empty)
 comma := ,
 
+# Show each job's line as it ends: a recursive line (+) is left out of the
+# output sync, so the run is skipped by hand under make -n.
+dry_run = $(findstring n,$(firstword -$(MAKEFLAGS)))
+
 pnr-equiv:
 	@test -f $(PNR_EQ_NETLIST) || { echo "pnr-equiv: missing netlist $(PNR_EQ_NETLIST)"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)
 	@echo "pnr-equiv: proving $(PNR_EQ_NETLIST) equal to the RTL, unit by unit"
-	@EQ_NETLIST=$(abspath $(PNR_EQ_NETLIST)) EQ_DIR=$(PNR_EQ_DIR) EQ_TOP=$(REDUCED_TOP) \
+	+@if [ -n "$(dry_run)" ]; then echo "pnr-equiv: not run under make -n"; else \
+	  EQ_NETLIST=$(abspath $(PNR_EQ_NETLIST)) EQ_DIR=$(PNR_EQ_DIR) EQ_TOP=$(REDUCED_TOP) \
 	  EQ_UNITS="$(PNR_EQ_UNITS)" EQ_LIBS="$(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS)" \
 	  EQ_MACROS="$(PNR_MACRO_NAMES)" EQ_PARAMS="$(REDUCED_PARAMS)" \
 	  EQ_SOURCES="$(addprefix -I ,$(INCLUDE_DIRS)) -D $(RAM_MACRO_DEFINE) $(MACRO_MODEL_FILES) -f $(REDUCED_LIST)" \
 	  EQ_WALL=$(PNR_EQ_WALL) EQ_THREADS=$(PNR_EQ_THREADS) EQ_RSS_GB=$(PNR_EQ_RSS_GB) \
-	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) bash tools/equiv_units.sh
+	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) bash tools/equiv_units.sh; fi
 
 # Netlist simulations in Poppy from X, with the kit's cell models
 PNR_SIM_NETLIST ?= $(PNR_NETLIST)
