@@ -139,7 +139,7 @@ done
 # Prove the top with the units as boxes
 if [ $missing -ne 0 ]; then
   printf '%-10s not run, units missing\n' top >> "$summary"
-  fail "FAIL, units missing, see $summary (synthesis has to keep them as modules)"
+  fail "FAIL, units missing, see $summary (synthesis and layout have to keep them as modules)"
 fi
 job=$folder/top
 rm -rf "$job" && mkdir -p "$job/in"
