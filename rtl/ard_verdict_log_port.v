@@ -52,6 +52,7 @@ module ard_verdict_log_port #(
   reg                  log_drop_reg;
   reg  [    META_AW:0] held_reg;
   reg                  room_reg;
+  reg                  long_reg;
 
   wire [    META_AW:0] held_next;
   wire                 start;
@@ -113,9 +114,21 @@ module ard_verdict_log_port #(
     end
   end
 
+  // Flag a packet that has passed the longest logged length
+  // The record length saturates on this flag and on bit 16 of the running
+  // sum, which is exact while the flag is clear, so that the metadata does
+  // not wait for the carry through the upper bits.
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      long_reg <= 1'b0;
+    end else if (exit_valid) begin
+      long_reg <= (!exit_first && long_reg) || (|exit_length[LEN_W-1:16]);
+    end
+  end
+
   // Build the metadata
   assign record_time = exit_first ? now_us : first_time_reg;
-  assign record_length = exit_length > {{(LEN_W - 16) {1'b0}}, LENGTH_MAX} ? LENGTH_MAX :
+  assign record_length = (!exit_first && long_reg) || exit_length[16] ? LENGTH_MAX :
       exit_length[15:0];
   assign meta_word = {
     !exit_first,
