@@ -26,7 +26,7 @@ PNR_MACRO_LIBS = $(addprefix $(PNR_LIB_DIR)/,$(addsuffix .lib,$(PNR_MACRO_NAMES)
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-equiv pnr-sim-smoke pnr-sim-reset
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-equiv pnr-equiv-synth pnr-sim-smoke pnr-sim-reset
 
 # Run both checks of the layout, and fail if either fails
 pnr: pnr-flow
@@ -35,11 +35,15 @@ pnr: pnr-flow
 	$(MAKE) --no-print-directory pnr-equiv || status=1; \
 	exit $$status
 
-# Synthesis of the reduced top with the options of make synth. The units
-# stay modules with the ports of their text, so that each can be proved
-# equal to its RTL on its own.
-PNR_KEEP_UNITS = ard_parse ard_slot ard_label ard_rfc ard_ovl ard_hash \
+# Synthesis of the reduced top with the options of make synth. With
+# PNR_KEEP=1 the units stay modules with the ports of their text, so that
+# each can be proved equal to its RTL on its own. The layout is run flat,
+# because the router cut unit ports in its clock-tree repair when it kept
+# them (see the known issues).
+PNR_UNITS = ard_parse ard_slot ard_label ard_rfc ard_ovl ard_hash \
   ard_ftab ard_age ard_verdict ard_ctl
+PNR_KEEP ?= 0
+PNR_KEEP_UNITS = $(if $(filter 1,$(PNR_KEEP)),$(PNR_UNITS))
 
 pnr-synth:
 	@for file in $(PNR_SLOW_LIBS) $(PNR_MACRO_LIBS) syn/ard_top.sdc tools/synth.tcl; do \
@@ -121,6 +125,14 @@ pnr-equiv:
 	  EQ_SOURCES="$(addprefix -I ,$(INCLUDE_DIRS)) -D $(RAM_MACRO_DEFINE) $(MACRO_MODEL_FILES) -f $(REDUCED_LIST)" \
 	  EQ_WALL=$(PNR_EQ_WALL) EQ_THREADS=$(PNR_EQ_THREADS) EQ_RSS_GB=$(PNR_EQ_RSS_GB) \
 	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) bash tools/equiv_units.sh; fi
+
+# Prove the reduced netlist of synthesis, its units kept, unit by unit
+PNR_KEPT_BUILD = $(PNR_BUILD)/kept
+
+pnr-equiv-synth:
+	$(MAKE) --no-print-directory pnr-synth PNR_KEEP=1 PNR_BUILD=$(PNR_KEPT_BUILD)
+	$(MAKE) --no-print-directory pnr-equiv PNR_BUILD=$(PNR_KEPT_BUILD) \
+	  PNR_EQ_NETLIST=$(PNR_KEPT_BUILD)/synth/$(REDUCED_TOP).v
 
 # Netlist simulations in Poppy from X, with the kit's cell models
 PNR_SIM_NETLIST ?= $(PNR_NETLIST)
