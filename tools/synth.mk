@@ -3,6 +3,11 @@
 SYNTH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SYNTH_DIR ?= $(SYNTH_ROOT)/build/synth
 SYNTH_THREADS ?= 4
+
+# The whole design is built 100 ps inside the clock, on top of the 60 ps of
+# setup uncertainty in syn/ard_top.sdc, and the report gives the 100 ps back
+SYNTH_MARGIN ?= 100
+SYNTH_SDC_SETUP_UNCERTAINTY := 60
 SYNTH_SCRIPT := $(SYNTH_ROOT)/tools/synth.tcl
 SYNTH_REPORT := $(SYNTH_ROOT)/tools/synth_report.py
 
@@ -32,8 +37,9 @@ endef
 
 .PHONY: synth synth-report
 synth:
-	$(call synth_run,ard_top,$(SYNTH_ROOT)/rtl/ard_top.f,$(SYNTH_ROOT)/syn/ard_top.sdc,$(SYNTH_DIR),define=$(RAM_MACRO_DEFINE))
-	$(PYTHON) $(SYNTH_REPORT) --top ard_top $(SYNTH_DIR)/synth.log
+	$(call synth_run,ard_top,$(SYNTH_ROOT)/rtl/ard_top.f,$(SYNTH_ROOT)/syn/ard_top.sdc,$(SYNTH_DIR),\
+	  define=$(RAM_MACRO_DEFINE) setup_uncertainty=$(shell echo $$(( $(SYNTH_SDC_SETUP_UNCERTAINTY) + $(SYNTH_MARGIN) ))))
+	$(PYTHON) $(SYNTH_REPORT) --top ard_top --margin $(SYNTH_MARGIN) $(SYNTH_DIR)/synth.log
 
 synth-report:
-	$(PYTHON) $(SYNTH_REPORT) --top ard_top $(SYNTH_DIR)/synth.log
+	$(PYTHON) $(SYNTH_REPORT) --top ard_top --margin $(SYNTH_MARGIN) $(SYNTH_DIR)/synth.log

@@ -17,6 +17,7 @@ array set option {
   root .
   stages ""
   keep ""
+  setup_uncertainty ""
 }
 foreach word $argv {
   set split [string first = $word]
@@ -109,6 +110,15 @@ foreach setting $option(parameter) {
 read_rtl {*}$read_words {*}$sources
 link_design $option(top)
 read_sdc $option(sdc)
+
+# Aim inside the clock when asked. The estimate that steers the build
+# leaves some fan-out trees to layout, and the reports then time those
+# paths up to about 120 ps later than the estimate did.
+if {$option(setup_uncertainty) ne ""} {
+  foreach clock [get_clocks *] {
+    set_clock_uncertainty -setup $option(setup_uncertainty) $clock
+  }
+}
 
 # Build buffer trees on wide fan-out here rather than leave them to layout.
 # Without them the reports time a macro address or a forwarded counter word

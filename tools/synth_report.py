@@ -163,6 +163,9 @@ def main():
     parser.add_argument("--macros", default=r"^fake(ram|regfile)", help="pattern of macro cells")
     parser.add_argument("--near", type=float, default=200.0,
                         help="slack below which the log lists every endpoint, in ps")
+    parser.add_argument("--margin", type=float, default=0.0,
+                        help="setup uncertainty added in synthesis beyond the SDC's, in ps; "
+                             "it is given back to every slack, so that the figures are the SDC's")
     parser.add_argument("log")
     args = parser.parse_args()
 
@@ -182,6 +185,16 @@ def main():
     except (OSError, ReportError) as error:
         print(f"synth report: FAILED, {error}")
         return 1
+
+    # Give back the margin that synthesis aimed inside the clock
+    if args.margin:
+        wns += args.margin
+        for endpoint in endpoints:
+            endpoint["slack"] += args.margin
+        tns = sum(min(0.0, item["slack"]) for item in endpoints)
+        endpoints = [item for item in endpoints if item["slack"] < args.near]
+        print(f"synth report: synthesis aimed {args.margin:.0f} ps inside the clock, "
+              "slacks below are against the SDC")
 
     # Group failing endpoints by start and end unit
     groups = OrderedDict()
