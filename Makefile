@@ -110,8 +110,8 @@ help:
 	@echo "make coverage   merge and check the coverage of make COVERAGE=1 test"
 	@echo "make formal     run every proof; make formal-NAME runs one"
 	@echo "make model-label-sizes  size the label search and a four-stage trie for the label sets"
-	@echo "make synth | pnr"
-	@echo "make pnr-equiv | pnr-sim-smoke | pnr-sim-reset  checks of the reduced layout and its netlists"
+	@echo "make synth | syn-ftab | syn-parse | syn-label | pnr"
+	@echo "make pnr-equiv | pnr-equiv-synth | pnr-sim-smoke | pnr-sim-reset  checks of the reduced layout and its netlists"
 	@echo "make clean"
 
 all: lint elab test

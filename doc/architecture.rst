@@ -358,17 +358,17 @@ layout runs at reduced sizes and is described in the known issues.
      - Cells
      - Area
    * - ``make synth``
-     - +51.5 ps
+     - +20.5 ps
      - 0
      - 0
-     - 1,423,488
+     - 1,448,108
      - 2.52 mm2, 3,330 macros
    * - ``make syn-ftab``
-     - -240.1 ps
-     - -44.3 ns
-     - 350
-     - 446,090
-     - 0.069 mm2
+     - -142.3 ps
+     - -6.8 ns
+     - 59
+     - 453,340
+     - 0.070 mm2
    * - ``make syn-parse``
      - +237.3 ps
      - 0
@@ -382,15 +382,16 @@ layout runs at reduced sizes and is described in the known issues.
      - 90,535
      - 0.270 mm2, 120 macros
 
-These are the figures of this revision. ``make synth`` meets the clock.
-Its worst paths are the header stage of the port 1 parser
-(``in_keep_reg`` to ``a1_ipv6_reg``, +51.5 ps), the IPv6
-extension-header walk of the port 0 parser (+60.6 ps) and the
-candidate's window sums in the flow table (``ctx_f2`` to
-``scaled_end_reg``, +71.4 ps). The flow table's window checks and its
-update loop keep more than 200 ps. ``make syn-ftab`` misses in the
-update loop (``wb_scan`` to ``wb_entry``), whose logic this revision
-does not change, and by 37.6 ps in the candidate's window sums. The
+``make synth`` builds the whole design 100 ps inside the clock and
+gives its slack against the constraints, because synthesis trades spare
+time for area until its own estimate is just met and leaves some fan-out
+trees to layout. Its worst path on this revision runs into the flow
+table's age stage (+20.5 ps), then come the port 0 parser's header stage
+(``in_keep_reg`` to ``a1_ipv4_reg``, +73.2 ps) and the per-rule counters
+(+151.9 ps). The flow table's window checks and the candidate's window
+sums are not among the paths within 100 ps. ``make syn-ftab`` misses on
+paths from ``wb_scan`` through the stored scale to ``end_limit_f4`` and
+``ack_limit_f4``, which keep more than 200 ps in the whole design. The
 margins move by some 100 ps between runs with unrelated changes, as the
 known issues describe.
 

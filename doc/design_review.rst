@@ -94,10 +94,10 @@ readings of the RTL against the interface specification.
      - No arithmetic in the loop. Compares against the stored value and
        the candidate from the operation ahead are made before the loop,
        and live bits and counts are carried.
-     - ``make synth`` and ``make syn-ftab``: the loop met the clock with
-       +294 ps in the best unit run (+22 ps worst slack of the unit) and
-       is not among the failing paths of the whole design, but both
-       targets miss on this revision (see the known issues)
+     - ``make synth``, which meets the clock with +20.5 ps, the update
+       loop not among its paths within 100 ps, and ``make syn-ftab``,
+       which misses on this revision outside the loop (see the known
+       issues)
    * - DR-11
      - 2,048 disjoint source prefixes without a wildcard need 2,049
        classes with "no prefix", one more than 11 bits hold.

@@ -56,28 +56,15 @@ table.
 Missed targets
 --------------
 
-``make synth`` misses the 2,222 ps clock at the slow corner on this
-revision by 200.2 ps, with a total negative slack of 337.8 ps over 7
-endpoints. Six lie in the flow table's window checks (from ``rel_f4`` in
-``ard_ftab_ctx`` to ``check_1_u`` in ``ard_ftab_fwd``), where the
-relation to the operation ahead selects the values that every compare
-reads, and one in the IPv6 extension-header walk of the port 0 parser
-(from ``p3_onehot_reg`` to ``l4_index_out`` in ``ard_parse_ext``,
--2.2 ps), where two header steps and the index offset share one cycle.
-The best run met the clock with +79.6 ps, on the revision before the
-flow table's time-wrap fix (design review row RV-7). A later change that
-compared every version of the entry and let the relation pick only a
-result bit met it with +79.4 ps, but the proofs' front end could not
-read its netlist (multiple drivers of a constant), so it was taken back
-before this revision. Synthesis trades spare time for area and relaxes
-the whole clock once one path is out of reach, so these margins move by
-some 100 ps with unrelated changes of the RTL.
-
 ``make syn-ftab``, which synthesizes the flow table alone with the same
-options at 2,220 ps, misses by 114.4 ps over 33 endpoints on this
-revision, in the candidate's window sums (from ``ctx_f2`` to
-``scaled_end_reg`` in ``ard_ftab_cand``). Its best run met with +22.3 ps,
+options at 2,220 ps, misses by 142.3 ps over 59 endpoints on the
+revision of the candidate-sum change, mostly from ``wb_scan`` through the
+stored scale to ``end_limit_f4`` and ``ack_limit_f4``, paths that keep
+more than 200 ps in the whole design. Its best run met with +22.3 ps,
 after the flow table was split.
+
+The parser and the label search meet the clock alone (``make
+syn-parse``, +237.3 ps, and ``make syn-label``, +358.1 ps).
 
 The collision target (fewer than 1 in 1,000 inserts falling back at 85 %
 occupancy) is met in the model at full scale (``make model-placement``)
@@ -88,38 +75,24 @@ Layout at reduced size
 ----------------------
 
 ``make pnr`` lays out ``ard_top`` with the reduced table sizes of
-``REDUCED_PARAMS`` in the Makefile. Its netlist holds 476,562 cells, of
-which 146,129 are registers, and 308 RAM macros, far above the 40,000
-cells aimed at for the reduced build. Most registers sit in the
-parsers, the hash, the flow-table pipeline and the label lines, whose
-widths do not depend on the table sizes, so no choice of sizes brings the
-whole top below that figure.
+``REDUCED_PARAMS`` in the Makefile. Its netlist holds about 497,000
+cells, of which about 149,000 are registers, and 308 RAM macros, far
+above the 40,000 cells aimed at for the reduced build. Most registers
+sit in the parsers, the hash, the flow-table pipeline and the label
+lines, whose widths do not depend on the table sizes, so no choice of
+sizes brings the whole top below that figure. The whole top was laid out
+rather than each unit alone, because the misses below are at the ports
+of the top.
 
-The layout misses hold at the port inputs. After the clock tree the
-insertion delay is 481 to 773 ps, and ``syn/ard_top.sdc`` times every
-port against the ideal clock at the port, so an input with its minimum
-delay of 50 ps arrives about 650 ps before the capturing register's clock
-edge. The first run (``make pnr``) found 28,056 hold violations after the
-clock tree. Its hold repair had inserted 37,568 delay buffers and brought
-the worst hold slack from -648.0 ps to -488.7 ps (total -176 ns) when it
-was stopped after 45 minutes, still at the clock-tree step. Setup after
-the post-tree repair was -21.1 ps, at ``s_axil_wready``, whose output
-path also pays the tree's latency. The port delays have to be given
-against a clock that carries the tree's latency (a virtual clock that
-the layout aligns to the tree) before the layout can close.
-
-A second run started from the first run's placement with the hold repair
-turned off (``HOLD_SLACK_MARGIN=-700`` given to the flow by hand), so
-that it could reach routing. After its clock tree the worst setup slack
-was -2.8 ps (``s_axil_wready``) and the worst hold slack -648.0 ps, with
-a total of -2,397 ns. After global routing and its repair, setup was met
-(+23.6 ps), hold was -677.3 ps (total -2,586 ns), and 1,805 tracks
-remained overflowed on 1,761 global-routing edges. Detailed routing then
-finished with no DRC violation and no unrouted net, and the report script
-that ``make pnr-report`` runs gave the figures below. The worst hold path
-of the final timing report runs from an input port (``s_axil_wdata[6]``
-to ``u_ctl.u_axil.w_data_reg[6]``). Because the hold repair was off, the
-hold figures also cover register paths that the repair would pad.
+The port delays of ``syn/ard_top.sdc`` are given against a virtual clock
+(``aclk_virtual``), which the layout moves to the clock tree's insertion
+delay from the clock-tree step on. The pins of each packet port are
+placed on a side of their own (``pnr/io.tcl``). The second attempt of
+``make pnr-flow`` routed every net with no DRC violation and met setup at
+both corners, but ``make pnr-report`` finds hold missed at ten port
+paths. It ran on the revision before the flow table's window-check and
+candidate-sum changes, the parser's walk change and the log length
+change, and has not been repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -128,25 +101,71 @@ hold figures also cover register paths that the repair would pad.
      - WC
      - BC
    * - Worst setup slack (ps)
-     - +78.3
-     - +701.4
+     - +151.8
+     - +671.3
    * - Worst hold slack (ps)
-     - -590.9
-     - -341.4
+     - -5.8
+     - -9.0
 
-The layout holds 591,466 standard cells and 308 macros, 200,445 um2 of
-cells in a core of 481,310 um2 (41.6 % utilization).
+The layout holds 673,477 standard cells and 308 macros, 207,639 um2 of
+cells in a core of 487,624 um2 (42.6 % utilization). The flow took 30
+minutes on three cores, with a peak of 8.0 GB in detailed routing.
 
-``make pnr-equiv`` on the second run's routed netlist ended without an
-answer after its 30-minute budget (exit 2), because the job named no
-reset and no relation between the registers was found from an arbitrary
-start state. The job now names ``aresetn`` low for two cycles, and has
-not been run since. The same job on the synthesized netlist of the reduced top gave no answer
-within its 30-minute budget (exit 2, budget exhausted, on a machine
-shared with seven other jobs), so the equivalence of the reduced netlist
-with its RTL is unproven. A second try that pairs the registers one to
-one ended without an answer too (exit 2), because some registers of the
-reference have no partner in the netlist.
+The misses are at nine inputs at WC (stream data into the delay-line
+RAMs and the parsers' input registers) and at one output at BC
+(``m_axis_log_tdata[55]``). The virtual clock takes one latency for both
+corners, from the tree's soonest arrival at BC (280 ps) to its latest at
+WC (535 ps), while the tree itself reaches the registers about 190 ps
+sooner at BC. Every port path is therefore timed worse than at its own
+corner by about that much, and the hold repair padded the port paths by
+that delay (52,756 hold buffers in all). Hold was met on the estimates
+of global routing (+1.2 ps), and the extracted wires of the routed
+layout then took up to 10 ps of it, because no hold repair follows
+detailed routing. Timed against the tree of its own corner, every port
+path meets hold by at least 80 ps, but that reading is not the one that
+``make pnr-report`` makes. A hold margin of about 10 ps in the repair,
+constraints for each corner, or a hold repair after detailed routing is
+expected to close the layout. None of them has been run.
+
+The first attempt was stopped in global routing, with about 27,600
+tracks of overflow at the die edge where the pin placer had put every
+stream pin. The pins are spread over the four sides since then.
+
+``make pnr-sim-smoke`` and ``make pnr-sim-reset`` pass on the routed
+netlist of the second attempt and on its synthesized netlist.
+
+Equivalence at reduced size
+---------------------------
+
+The routed netlist is not proved equal to its RTL, so ``make pnr``
+fails on ``make pnr-equiv`` as well as on hold. The equivalence checker
+gives no answer on the whole reduced top when it is flat: with
+``aresetn`` held low for two cycles and the synthesis stages as hints, a
+run on the synthesized netlist used its 30-minute budget and 5.9 GB, and
+a run on the routed netlist of the second attempt its one-hour budget
+and 7.1 GB, both without an answer (exit 2).
+
+``make pnr-equiv-synth`` therefore synthesizes the reduced top with the
+eleven unit instances kept as modules, and proves each unit against its
+own RTL at the reduced sizes that the top hands it, then the top with
+every unit as a black box. Every job passes, in 5 to 15 minutes in all
+depending on the load of the machine, with at most 1.2 GB for the flow
+table. ``make pnr-equiv`` runs the same jobs on the routed netlist, and
+fails at once on the flat one, because it finds no unit modules.
+
+A layout that kept the unit modules was tried once and stopped after its
+clock-tree step. The netlist after placement passed every job, but in
+the clock-tree repair the router removed the inverters at eight
+``hash_salt0`` and ``hash_salt1`` bits between ``u_ctl`` and ``u_hash``
+and left ``u_hash`` reading nets with no driver, so ``u_ctl`` and the top
+failed. The netlist simulations passed on that netlist, so the smoke
+test does not catch the cut bits. The layout is therefore run flat.
+
+Note that the references of ``ard_label``, ``ard_age``, ``ard_ctl`` and
+``ard_verdict`` hold unknown values (a read past the end of the
+one-node label RAM of level 1, and unknown constants), where the
+checker lets any value of the netlist pass, so a pass says nothing about
+those bits.
 
 Weaknesses
 ----------
@@ -202,8 +221,14 @@ Time wrap
    simulation.
 
 Synthesis margins
-   The flow table's window checks and update loop, and the IPv6
-   extension-header walk of the parsers, sit within a few tens of
-   picoseconds of the clock in ``make synth``. Synthesis trades spare time
-   for area, so these margins move by tens of picoseconds between runs
-   with unrelated changes of the RTL.
+   ``make synth`` meets the 2,222 ps clock at the slow corner on this
+   revision with +20.5 ps, in the flow table's age stage. Synthesis builds
+   the whole design 100 ps inside the clock and reports the slack against
+   the constraints, because it trades spare time for area until its own
+   estimate is just met and then leaves some fan-out trees to layout, which
+   its reports time up to about 120 ps later. Built to the constraints
+   alone, the worst slack moved between +51.5 ps and -118.6 ps with changes
+   of the RTL in other units (the last revision built that way missed by
+   118.6 ps over 166 endpoints in the per-rule counters and the flow
+   table's update loop). The margin at the clock is therefore thin, and a
+   change of the RTL anywhere can move it by some 100 ps.

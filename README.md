@@ -10,6 +10,14 @@ synchronous active-low reset (`aresetn`). The behaviour at the ports and
 registers is specified in [doc/interface.rst](doc/interface.rst), and
 software uses the register header [include/ard_regs.h](include/ard_regs.h).
 
+This is release 1.0 (see `VERSION`). Every feature of the specification
+is built, and no data corruption or hang is known. The release misses
+two targets of its layout at reduced size, which
+[doc/known_issues.rst](doc/known_issues.rst) describes with the rest of
+what is open: hold is missed by up to 9.0 ps at ten port paths, and the
+routed netlist is not proved equal to its RTL, although the synthesized
+netlist is, unit by unit.
+
 ## Block diagram
 
 ```
@@ -76,29 +84,34 @@ run at seed 1. Targets marked "outside CI" are run by hand.
 
 | Target (make) | Requirement | Result |
 |---|---|---|
-| `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes, with host commands running | met: 8,500 frames at line rate on both ports (64-byte, IMIX and random sizes), then 6,000 frames per port with 64 host commands back to back, every output beat checked against the model at entry + 96, no overrun |
+| `test-tb_rate` | L = 96 cycles with no variation: every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes, with host commands running | met: 8,500 frames at line rate on both ports (64-byte, IMIX and random sizes), then 6,000 frames per port with 64 host commands back to back, every output beat checked against the model at entry + 96, no overrun |
 | `tb-rate-full` (outside CI) | same, at least 50,000 packets per port | met: 52,000 frames per port in 503,461 cycles with 784 host commands (flow inserts, queries, deletes and flushes, counter reads and clears, shadow table writes, commits with and without ARD_REVALIDATE, overlay writes), every beat at entry + 96, no overrun, every verdict equal to the model's |
+| `test-tb_bigframe` | every forwarded beat exactly L after entry and exact counts for frames over 16 MiB | met: on each port one forwarded and one dropped frame of 2^24 + 1 to 2^24 + 63 bytes and frames of 65,534 to 65,536 bytes, amid 380 ordinary frames, every beat at entry + 96, byte counters equal to the model's and to the lengths sent, logged lengths saturated at 65,535 |
+| `test-tb_reset`, `test-tb_reset_state` | a reset alone, in mid-traffic and with control work pending, and an access in the first cycle after it | met: reads, writes and beats accepted in the first cycle after each reset, every register and counter back to its reset value, no stale completion or log record |
 | `test-tb_commit`, `test-tb_overlay` | every packet classified under one epoch, overlay live from the next slot | met on 3 commits and 24 overlay writes under line-rate traffic |
 | `test-review_idle` | idle entry removed no earlier than its timeout, no later than 60 us after | met: found at age 1,000 us, gone at 1,001 us (timeout 1,000 us) |
 | `test-tb_ageing` | same, packet and host entries | met: removed 995 to 1,605 cycles (2.2 to 3.6 us) after expiry |
 | `model-placement` | fewer than 1 in 1,000 inserts fall back at 85 % occupancy, random keys | met in the model: 1.76 in 10,000 over 1,000,000 churn inserts; the requirements' two tables of 4K buckets by 4 ways give 3,069 in 10,000 on the same keys |
+| `test-ftab_wrap` | idle entry removed no earlier than its timeout, across the 32-bit time wrap | met in the flow-table unit: entries of 1,000 and 3,000 us timeouts hit at an age equal to their timeout and miss one microsecond later, at the wrap and after it; a SYN+ACK at time 0xFFFFFFFF and its ACK at time 0 hit and are placed once |
 | `tb-churn` (outside CI) | same, on the RTL | met: 11 of 100,000 SYN inserts at 85 % fell back (1.10 in 10,000), the same count as the model's |
-| `synth` | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met on this revision: worst setup slack -200.2 ps, total -337.8 ps over 7 endpoints (flow-table window checks, one parser path, see the known issues); the best run met with +79.6 ps; 1,427,495 cells, 2.52 mm2 with 3,330 RAM macros |
-| `syn-ftab` | flow table alone at 450 MHz | not met on this revision: worst setup slack -114.4 ps over 33 endpoints (candidate window sums); the best run met with +22.3 ps |
-| `pnr` (outside CI) | layout with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met, reduced sizes (see the known issues): 0 DRC violations, 0 unrouted nets, setup +78.3 ps (WC) and +701.4 ps (BC), hold -590.9 ps (WC) and -341.4 ps (BC) with hold repair off, 591,466 cells, 41.6 % utilization |
-| `pnr-equiv` (outside CI) | routed netlist proved equal to its RTL | not met: no answer within the budget |
+| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met: worst setup slack +20.5 ps against the constraints, built 100 ps inside the clock (see the known issues); 1,448,108 cells, 2.52 mm2 with 3,330 RAM macros |
+| `syn-ftab` (outside CI) | flow table alone at 450 MHz | not met on this revision: worst setup slack -142.3 ps over 59 endpoints, on paths that keep more than 200 ps in the whole design; the best run met with +22.3 ps |
+| `syn-parse`, `syn-label` (outside CI) | one parser and the label search alone at 450 MHz | met: +237.3 ps and +358.1 ps |
+| `pnr` (outside CI) | layout with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met, reduced sizes (see the known issues): 0 DRC violations, 0 unrouted nets, setup +151.8 ps (WC) and +671.3 ps (BC), hold -5.8 ps (WC) and -9.0 ps (BC) at ten port paths, 673,477 cells and 308 macros, 42.6 % utilization |
+| `pnr-equiv` (outside CI) | routed netlist proved equal to its RTL | not met: the routed netlist is flat, and the equivalence checker gave no answer on the flat top within an hour |
+| `pnr-equiv-synth` (outside CI) | synthesized netlist proved equal to its RTL | met at the reduced sizes, unit by unit with the units kept as modules, then the top with the units as boxes |
 | `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test, and leaves reset from X with every control output known | met on the synthesized and the routed netlist of the reduced sizes |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
 | `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 98.7 % of line points (631 of 639), 99.6 % of branch points (769 of 772), 95 of 95 cover points hit |
-| `formal` | forwarding, key uniqueness, no loss, order and latency, epoch | 8 proofs pass: delay line, verdict ring, label and RFC epoch, flow-table epoch and both FIFOs unbounded, flow-table forwarding and uniqueness bounded at 15 and 18 cycles on one 2-bucket, 2-way table (see the formal proofs document) |
+| `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch | 11 proofs pass and 1 cover run is reached: delay line, verdict ring, label and RFC epoch, flow-table epoch and both FIFOs unbounded; on one 2-bucket, 2-way flow table, forwarding bounded at depth 15 (17 for operations 6 and 7 cycles apart with idle cycles between), uniqueness at 18 and the sequential reference at 17 (20 with idle cycles) (see the formal proofs document) |
 | `mutants` | every row killed, at most two waived | 29 of 30 rows killed, m17 waived (its equivalence proof no longer finishes, see the mutation document) |
 
 The reduced sizes of `make pnr` are a flow table of 32 buckets by 2 ways,
 label levels 3 and 4 of 16 nodes, RFC tables of 16 entries, 16 overlay
 rules and 64 rule counters (`REDUCED_PARAMS` in the Makefile). Even so
-the reduced top holds about 477,000 cells, because the widths of the
+the reduced top holds about 497,000 cells, because the widths of the
 parsers, the hash, the flow-table pipeline and the label lines do not
 depend on the table sizes.
 
