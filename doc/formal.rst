@@ -169,9 +169,11 @@ beside other jobs on the same machine. Each proof passed, and
      - 67
      - 35
 
-The flow-table proofs stop at 25 minutes and every other proof at 15
+The flow-table proofs stop at 40 minutes and every other proof at 15
 minutes, and a proof stopped that way fails. The limits are far above the
-run times because CI runs the proofs beside the tests on a loaded machine.
+run times alone because CI runs the proofs beside the tests on a loaded
+machine, where ``ftab_forward`` took 1,260 s and the other flow-table
+proofs 710 to 840 s.
 
 Flow table
 ----------

@@ -37,7 +37,7 @@ mode cover
 depth 20
 vcd off
 --
-timeout 1500
+timeout 2400
 
 [engines]
 forward: smtbmc bitwuzla
