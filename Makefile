@@ -108,7 +108,7 @@ help:
 	@echo "make mutants-draw  add rows to the mutant table up to MUTANT_COUNT"
 	@echo "make mutants-prove  run the equivalence proofs of the mutant table"
 	@echo "make coverage   merge and check the coverage of make COVERAGE=1 test"
-	@echo "make formal     run every proof; make formal-NAME runs one"
+	@echo "make formal     run the proofs of CI; make formal-deep the deeper ones, formal-NAME one"
 	@echo "make model-label-sizes  size the label search and a four-stage trie for the label sets"
 	@echo "make synth | syn-ftab | syn-parse | syn-label | pnr"
 	@echo "make pnr-equiv | pnr-equiv-synth | pnr-sim-smoke | pnr-sim-reset  checks of the reduced layout and its netlists"
@@ -285,6 +285,10 @@ TESTS += $(TOP_TESTS) tb-smoke-4state
 $(foreach name,$(TB_TESTS),$(eval test-tb_$(name): tb-$(name)))
 $(foreach name,$(REVIEW_TESTS),$(eval test-review_$(name): tb-review-$(name)))
 $(addprefix result-,$(TOP_TESTS)): tb-build tb-cases tb-review-cases
+
+# Write the parser's frames once, before the two tests that read them run
+# side by side, because writing them starts by clearing their folder
+result-parse result-parse_4state: parse-cases
 
 # Mutation flow on copies of the RTL
 include dv/mutants/mutants.mk
