@@ -21,9 +21,13 @@ in simulation.
 Running the proofs
 ------------------
 
-Run every proof with::
+Run the proofs of CI with::
 
     make formal JOBS=3
+
+``ftab_forward7`` and ``ftab_seq7`` run outside CI, with ``make
+formal-deep``, because under the load of a CI run they take about 12
+minutes each.
 
 Each proof runs in ``build/formal/NAME`` with its log in
 ``build/formal/NAME.log``, as many at once as ``JOBS`` allows. Each prints

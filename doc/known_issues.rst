@@ -25,7 +25,9 @@ with a reference that applies them one at a time. Operations 6 and 7
 cycles apart are checked by ``ftab_forward7`` (depth 17) and
 ``ftab_seq7`` (depth 20) only with some cycles between them kept free of
 operations (cycles 6 to 8 and 5 to 8), because full runs to those depths
-do not finish within the time limit. An operation 7 cycles behind
+do not finish within the time limit, and they run outside CI
+(``make formal-deep``), because under the load of a CI run they take
+about 12 minutes each. An operation 7 cycles behind
 another is the first to read the bucket back from the RAM. The harness
 narrows TCP numbers and timeouts to 4 bits, so sequence wrap is left to
 simulation, and the choice of the emptiest candidate across tables is

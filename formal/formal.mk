@@ -6,13 +6,11 @@ SBY ?= sby
 REQUIRED_TOOLS += $(SBY) yosys yosys-abc yices-smt2 bitwuzla
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 
-# Proofs as name:configuration:task
+# Proofs of make formal as name:configuration:task
 FORMAL_PROOFS := \
   ftab_forward:ftab.sby:forward \
-  ftab_forward7:ftab.sby:forward7 \
   ftab_keep:ftab.sby:keep \
   ftab_seq:ftab.sby:seq \
-  ftab_seq7:ftab.sby:seq7 \
   ftab_epoch:ftab.sby:epoch \
   ftab_reach:ftab.sby:reach \
   epoch:epoch.sby:prove \
@@ -21,11 +19,19 @@ FORMAL_PROOFS := \
   fifo_flops:fifo.sby:flops \
   fifo_ram:fifo.sby:ram
 
+# Flow-table proofs of operations 6 and 7 cycles apart, run by make
+# formal-deep outside CI. Under the load of a CI run they take some 12
+# minutes each, which would take CI well past half an hour.
+FORMAL_DEEP_PROOFS := \
+  ftab_forward7:ftab.sby:forward7 \
+  ftab_seq7:ftab.sby:seq7
+
 proof_name = $(word 1,$(subst :, ,$(1)))
 proof_file = $(word 2,$(subst :, ,$(1)))
 proof_task = $(word 3,$(subst :, ,$(1)))
 
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(call proof_name,$(proof)))
+FORMAL_DEEP_NAMES := $(foreach proof,$(FORMAL_DEEP_PROOFS),$(call proof_name,$(proof)))
 
 # Read the kind of proof and the engine back from the configuration that ran
 define formal_describe
@@ -79,19 +85,28 @@ formal-$(1): formal-run-$(1)
 	@grep -q '^pass,' $(FORMAL_BUILD)/$(1).result
 endef
 
-$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(call proof_name,$(proof)),$(call proof_file,$(proof)),$(call proof_task,$(proof)))))
+$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_DEEP_PROOFS),$(eval $(call formal_rule,$(call proof_name,$(proof)),$(call proof_file,$(proof)),$(call proof_task,$(proof)))))
 
-# Run every proof, as many at once as make runs jobs, and fail unless all passed
-formal: $(addprefix formal-run-,$(FORMAL_NAMES))
+# $(call formal_summary,NAMES) prints each result and fails unless all passed
+define formal_summary
 	@echo; echo "Formal summary"; \
 	failed=0; \
-	for name in $(FORMAL_NAMES); do \
+	for name in $(1); do \
 	  line=$$(cat $(FORMAL_BUILD)/$$name.result 2> /dev/null || echo "FAIL, no result line"); \
-	  printf '  %-12s %s\n' "$$name" "$$line"; \
+	  printf '  %-13s %s\n' "$$name" "$$line"; \
 	  case "$$line" in pass,*) ;; *) failed=1 ;; esac; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal: some proofs failed"; exit 1; fi; \
-	echo "formal: all $(words $(FORMAL_NAMES)) proofs passed"
+	echo "formal: all $(words $(1)) proofs passed"
+endef
+
+# Run the proofs, as many at once as make runs jobs
+.PHONY: formal formal-deep
+formal: $(addprefix formal-run-,$(FORMAL_NAMES))
+	$(call formal_summary,$(FORMAL_NAMES))
+
+formal-deep: $(addprefix formal-run-,$(FORMAL_DEEP_NAMES))
+	$(call formal_summary,$(FORMAL_DEEP_NAMES))
 
 # The proved properties as bound assertions, each set run in one
 # four-state test
