@@ -137,9 +137,12 @@ copies of the RTL and checks that the tests catch them, with plain
 builds. Without `COVERAGE=1`, `make test` builds plain tests and `make
 coverage` runs the tests again with coverage builds.
 `make formal` runs the SymbiYosys proofs described in
-[doc/formal.rst](doc/formal.rst). The whole command took 13 minutes 26
-seconds from empty builds on an idle 8-core machine, where make runs its
-goals side by side. `make help` lists the other targets. Outputs go to `build/`, and `SEED=N` selects the
+[doc/formal.rst](doc/formal.rst). The last whole run of `.ci/run`, from
+empty builds on an 8-core machine where make runs its goals side by
+side, took 34 minutes, with the two proofs of `make formal-deep` still
+among its proofs. Those two now run outside CI, so the command is
+expected to take less, but it has not been timed since.
+`make help` lists the other targets. Outputs go to `build/`, and `SEED=N` selects the
 random seed of the tests (1 by default).
 
 `.ci/run` installs what the checks need and runs the same command.
