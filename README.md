@@ -104,7 +104,7 @@ run at seed 1. Targets marked "outside CI" are run by hand.
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `test-tb_capacity` | 4,096 RFC rules | met: 4,096 rules compiled, loaded and committed, 1,200 packets aimed over the whole index range, 1,193 distinct rules hit (rule 4095 included), every verdict equal to the linear first-match search |
 | `test-label` | 2,048 prefixes per address field, IPv4 and IPv6 mixed | met in all six prefix-set modes at 2,048 prefixes |
-| `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 98.7 % of line points (631 of 639), 99.6 % of branch points (769 of 772), 95 of 95 cover points hit |
+| `coverage` | 90 % of lines and branches, every cover point of the test plan | met with `COVERAGE=1 test coverage`: 98.7 % of line points (629 of 637), 99.7 % of branch points (748 of 750), 95 of 95 cover points hit |
 | `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch | 9 proofs in CI and 2 deeper ones (`formal-deep`, outside CI) pass and 1 cover run is reached: delay line, verdict ring, label and RFC epoch, flow-table epoch and both FIFOs unbounded; on one 2-bucket, 2-way flow table, forwarding bounded at depth 15 (17 for operations 6 and 7 cycles apart with idle cycles between), uniqueness at 18 and the sequential reference at 17 (20 with idle cycles) (see the formal proofs document) |
 | `mutants` | every row killed, at most two waived | 29 of 30 rows killed, m17 waived (its equivalence proof no longer finishes, see the mutation document) |
 
