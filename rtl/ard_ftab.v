@@ -213,6 +213,7 @@ module ard_ftab #(
   reg  [           1:0] wb_wr_scale;
   reg  [           1:0] wb_wr_finend;
   reg  [           1:0] wb_live_at;
+  reg                   wb_flushed;
   reg                   wb_seen_fresh;
   reg                   wb_tmo_set;
   reg  [ `ARD_ST_W-1:0] wb_tmo_state;
@@ -487,6 +488,7 @@ module ard_ftab #(
   wire [           1:0] upd_wr_scale;
   wire [           1:0] upd_wr_finend;
   wire [           1:0] upd_live_at;
+  wire                  upd_flushed;
   wire                  upd_seen_fresh;
   wire                  upd_tmo_set;
   wire [ `ARD_ST_W-1:0] upd_tmo_state;
@@ -556,7 +558,8 @@ module ard_ftab #(
       .seq_end         (ctx_u[C_END+:32]),
       .now             (ctx_u[C_NOW+:32]),
       .fmark           (ctx_u[C_FMARK]),
-      .frule           (ctx_u[C_FRULE+:RULE_W]),
+      .next_frule      (ctx_f4[C_FRULE+:RULE_W]),
+      .next_fmark      (ctx_f4[C_FMARK]),
       .gen             (ctx_u[C_GEN+:`ARD_GEN_W]),
       .host_state_arg  (ctx_u[C_HSTATE+:`ARD_ST_W]),
       .host_tmo_arg    (ctx_u[C_HTMO+:32]),
@@ -644,6 +647,7 @@ module ard_ftab #(
       .ahead_wr_scale  (wb_wr_scale),
       .ahead_wr_finend (wb_wr_finend),
       .ahead_live_at   (wb_live_at),
+      .ahead_flushed   (wb_flushed),
       .ahead_seen_fresh(wb_seen_fresh),
       .ahead_tmo_set   (wb_tmo_set),
       .ahead_tmo_state (wb_tmo_state),
@@ -668,6 +672,7 @@ module ard_ftab #(
       .wr_scale        (upd_wr_scale),
       .wr_finend       (upd_wr_finend),
       .wr_live_at      (upd_live_at),
+      .wr_flushed      (upd_flushed),
       .wr_seen_fresh   (upd_seen_fresh),
       .wr_tmo_set      (upd_tmo_set),
       .wr_tmo_state    (upd_tmo_state),
@@ -717,6 +722,7 @@ module ard_ftab #(
     wb_wr_scale     <= upd_wr_scale;
     wb_wr_finend    <= upd_wr_finend;
     wb_live_at      <= upd_live_at;
+    wb_flushed      <= upd_flushed;
     wb_seen_fresh   <= upd_seen_fresh;
     wb_tmo_set      <= upd_tmo_set;
     wb_tmo_state    <= upd_tmo_state;

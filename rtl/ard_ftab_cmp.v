@@ -202,21 +202,35 @@ module ard_ftab_cmp (
     end
   endfunction
 
-  // Take the sign of a + b - c in carry-save form, so that one carry chain remains
+  // Take the sign of a + b - c in carry-save form. The carry into the top bit is reduced
+  // as a binary tree of generate and propagate pairs, because synthesis builds the plain
+  // sum as a ripple chain of about 1.3 ns.
   function sum_negative;
     input [31:0] a;
     input [31:0] b;
     input [31:0] c;
     reg [31:0] sum;
     reg [31:0] carry;
-    // verilator lint_off UNUSEDSIGNAL
-    reg [31:0] total;
-    // verilator lint_on UNUSEDSIGNAL
+    reg [31:0] group_generate;
+    reg [31:0] group_propagate;
+    integer width;
+    integer index;
     begin
       sum = a ^ b ^ ~c;
       carry = {(a[30:0] & b[30:0]) | (a[30:0] & ~c[30:0]) | (b[30:0] & ~c[30:0]), 1'b1};
-      total = sum + carry;
-      sum_negative = total[31];
+
+      // Pair bits 0 to 30, with a propagating pad on top
+      group_generate = {1'b0, sum[30:0] & carry[30:0]};
+      group_propagate = {1'b1, sum[30:0] ^ carry[30:0]};
+      for (width = 32; width > 1; width = width / 2) begin
+        for (index = 0; index < width / 2; index = index + 1) begin
+          group_generate[index] = group_generate[2*index+1] |
+              (group_propagate[2*index+1] & group_generate[2*index]);
+          group_propagate[index] = group_propagate[2*index+1] & group_propagate[2*index];
+        end
+      end
+
+      sum_negative = sum[31] ^ carry[31] ^ group_generate[0];
     end
   endfunction
 

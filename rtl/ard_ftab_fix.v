@@ -10,21 +10,16 @@ module ard_ftab_fix #(
     input wire [4*WAYS-1:0] live_ahead_in,
 
     // The older write and how it relates to this operation
-    input wire [            3:0] same_bucket,
-    input wire [     4*WAYS-1:0] wr_way,
-    input wire                   wr_scan,
-    input wire                   wr_new_key,
-    input wire [            1:0] wr_live_at,
-    input wire [`ARD_RULE_W-1:0] wr_rule,
-    input wire                   wr_fmark,
-    input wire [     4*WAYS-1:0] wr_valid,
-    input wire                   key_same,
-    input wire                   late,
-    input wire                   late_ahead,
-
-    // This operation's flush stamps
-    input wire [`ARD_RULE_W-1:0] frule,
-    input wire                   fmark,
+    input wire [       3:0] same_bucket,
+    input wire [4*WAYS-1:0] wr_way,
+    input wire              wr_scan,
+    input wire              wr_new_key,
+    input wire [       1:0] wr_live_at,
+    input wire              wr_flushed,
+    input wire [4*WAYS-1:0] wr_valid,
+    input wire              key_same,
+    input wire              late,
+    input wire              late_ahead,
 
     output reg [4*WAYS-1:0] key_equal_out,
     output reg [4*WAYS-1:0] live_out,
@@ -33,13 +28,11 @@ module ard_ftab_fix #(
 
   localparam SLOTS = 4 * WAYS;
 
-  wire flushed;
   wire entry_live;
   wire entry_live_ahead;
 
-  assign flushed = wr_rule == frule && wr_fmark != fmark;
-  assign entry_live = wr_live_at[late] && !flushed;
-  assign entry_live_ahead = wr_live_at[late_ahead] && !flushed;
+  assign entry_live = wr_live_at[late] && !wr_flushed;
+  assign entry_live_ahead = wr_live_at[late_ahead] && !wr_flushed;
 
   integer slot;
 

@@ -234,6 +234,18 @@ module ard_ftab_fwd #(
     end
   end
 
+  // Test the entry written back for a flush against the stamps of each stage
+  wire flushed_f2;
+  wire flushed_f3;
+  wire flushed_f4;
+
+  assign flushed_f2 = wb_entry[`ARD_FE_RULE_LSB+:RULE_W] == ctx_f2[C_FRULE+:RULE_W] &&
+      wb_entry[`ARD_FE_FMARK_LSB] != ctx_f2[C_FMARK];
+  assign flushed_f3 = wb_entry[`ARD_FE_RULE_LSB+:RULE_W] == ctx_f3[C_FRULE+:RULE_W] &&
+      wb_entry[`ARD_FE_FMARK_LSB] != ctx_f3[C_FMARK];
+  assign flushed_f4 = wb_entry[`ARD_FE_RULE_LSB+:RULE_W] == ctx_f4[C_FRULE+:RULE_W] &&
+      wb_entry[`ARD_FE_FMARK_LSB] != ctx_f4[C_FMARK];
+
   ard_ftab_look #(
       .WAYS(WAYS)
   ) u_look (
@@ -259,14 +271,11 @@ module ard_ftab_fwd #(
       .wr_scan       (wb_scan),
       .wr_new_key    (wb_new_key),
       .wr_live_at    (wb_live_at),
-      .wr_rule       (wb_entry[`ARD_FE_RULE_LSB+:RULE_W]),
-      .wr_fmark      (wb_entry[`ARD_FE_FMARK_LSB]),
+      .wr_flushed    (flushed_f2),
       .wr_valid      (wb_valid),
       .key_same      (rel_f2[R_CEQ4]),
       .late          (rel_f2[R_LATE4]),
       .late_ahead    (rel_f2[R_LATE4] && !rel_f2[R_LATE1]),
-      .frule         (ctx_f2[C_FRULE+:RULE_W]),
-      .fmark         (ctx_f2[C_FMARK]),
       .key_equal_out (key_equal_f2_fix),
       .live_out      (live_f2_fix),
       .live_ahead_out(live_ahead_f2_fix)
@@ -314,14 +323,11 @@ module ard_ftab_fwd #(
       .wr_scan       (wb_scan),
       .wr_new_key    (wb_new_key),
       .wr_live_at    (wb_live_at),
-      .wr_rule       (wb_entry[`ARD_FE_RULE_LSB+:RULE_W]),
-      .wr_fmark      (wb_entry[`ARD_FE_FMARK_LSB]),
+      .wr_flushed    (flushed_f3),
       .wr_valid      (wb_valid),
       .key_same      (rel_f3[R_CEQ3]),
       .late          (rel_f3[R_LATE3]),
       .late_ahead    (rel_f3[R_LATE3] && !rel_f3[R_LATE1]),
-      .frule         (ctx_f3[C_FRULE+:RULE_W]),
-      .fmark         (ctx_f3[C_FMARK]),
       .key_equal_out (key_equal_f3_fix),
       .live_out      (live_f3_fix),
       .live_ahead_out(live_ahead_f3_fix)
@@ -482,14 +488,11 @@ module ard_ftab_fwd #(
       .wr_scan       (wb_scan),
       .wr_new_key    (wb_new_key),
       .wr_live_at    (wb_live_at),
-      .wr_rule       (wb_entry[`ARD_FE_RULE_LSB+:RULE_W]),
-      .wr_fmark      (wb_entry[`ARD_FE_FMARK_LSB]),
+      .wr_flushed    (flushed_f4),
       .wr_valid      (wb_valid),
       .key_same      (rel_f4[R_CEQ2]),
       .late          (rel_f4[R_LATE2]),
       .late_ahead    (rel_f4[R_LATE2] && !rel_f4[R_LATE1]),
-      .frule         (ctx_f4[C_FRULE+:RULE_W]),
-      .fmark         (ctx_f4[C_FMARK]),
       .key_equal_out (key_equal_f4_fix),
       .live_out      (live_f4_fix),
       .live_ahead_out(live_ahead_f4_fix)
@@ -770,6 +773,20 @@ module ard_ftab_fwd #(
   assign translated_ahead_f4 = translate_base_f4 && translate_pending_f4 && rel_f4[R_CEQ1] &&
       !ctx_u[C_INS];
 
+  // Add 32 bits as a prefix network. The limits arrive with a fan-out of some 25, and the
+  // carry-select halves left a 16-bit ripple chain behind them.
+  function [31:0] sum_prefix;
+    input [31:0] a;
+    input [31:0] b;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [63:0] total;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      total = prefix_add({32'd0, a}, {32'd0, b});
+      sum_prefix = total[31:0];
+    end
+  endfunction
+
   // Add the deltas to the limits at every scale and with every stored delta, so that the
   // scale and the write two ahead pick finished sums
   wire [31:0] limit_read_stored_scale;
@@ -785,15 +802,15 @@ module ard_ftab_fwd #(
   wire [31:0] limit_xs_high;
   wire [31:0] limit_x1_low;
 
-  assign limit_read_stored_scale = sum_split(ack_limit_f4[0+:32], delta_read, 1'b0);
-  assign limit_read_new_scale = sum_split(ack_limit_f4[32+:32], delta_read, 1'b0);
-  assign limit_read_ahead_scale = sum_split(ack_limit_f4[64+:32], delta_read, 1'b0);
-  assign limit_written_stored_scale = sum_split(ack_limit_f4[0+:32], delta_written, 1'b0);
-  assign limit_written_new_scale = sum_split(ack_limit_f4[32+:32], delta_written, 1'b0);
-  assign limit_written_ahead_scale = sum_split(ack_limit_f4[64+:32], delta_written, 1'b0);
-  assign limit_one_ahead_stored_scale = sum_split(ack_limit_f4[0+:32], new_delta_u, 1'b0);
-  assign limit_one_ahead_new_scale = sum_split(ack_limit_f4[32+:32], new_delta_u, 1'b0);
-  assign limit_one_ahead_ahead_scale = sum_split(ack_limit_f4[64+:32], new_delta_u, 1'b0);
+  assign limit_read_stored_scale = sum_prefix(ack_limit_f4[0+:32], delta_read);
+  assign limit_read_new_scale = sum_prefix(ack_limit_f4[32+:32], delta_read);
+  assign limit_read_ahead_scale = sum_prefix(ack_limit_f4[64+:32], delta_read);
+  assign limit_written_stored_scale = sum_prefix(ack_limit_f4[0+:32], delta_written);
+  assign limit_written_new_scale = sum_prefix(ack_limit_f4[32+:32], delta_written);
+  assign limit_written_ahead_scale = sum_prefix(ack_limit_f4[64+:32], delta_written);
+  assign limit_one_ahead_stored_scale = sum_prefix(ack_limit_f4[0+:32], new_delta_u);
+  assign limit_one_ahead_new_scale = sum_prefix(ack_limit_f4[32+:32], new_delta_u);
+  assign limit_one_ahead_ahead_scale = sum_prefix(ack_limit_f4[64+:32], new_delta_u);
 
   // Pick the sums as masks, so that synthesis does not share one adder behind the late selects
   assign limit_xs_low =

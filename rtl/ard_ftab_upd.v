@@ -43,13 +43,16 @@ module ard_ftab_upd #(
     // Stamps and host arguments
     input wire [            31:0] now,
     input wire                    fmark,
-    input wire [ `ARD_RULE_W-1:0] frule,
     input wire [  `ARD_GEN_W-1:0] gen,
     input wire [   `ARD_ST_W-1:0] host_state_arg,
     input wire [            31:0] host_tmo_arg,
     input wire [ `ARD_RULE_W-1:0] host_rule_arg,
     input wire                    host_tmo_ge1,
     input wire [`ARD_CANON_W-1:0] canon,
+
+    // Flush stamps of the operation one behind
+    input wire [`ARD_RULE_W-1:0] next_frule,
+    input wire                   next_fmark,
 
     // SYN proxy: the packet's cookie and its compares
     input wire        lone_syn_tcp,
@@ -145,6 +148,7 @@ module ard_ftab_upd #(
     input wire [                 1:0] ahead_wr_scale,
     input wire [                 1:0] ahead_wr_finend,
     input wire [                 1:0] ahead_live_at,
+    input wire                        ahead_flushed,
     input wire                        ahead_seen_fresh,
     input wire                        ahead_tmo_set,
     input wire [       `ARD_ST_W-1:0] ahead_tmo_state,
@@ -171,6 +175,7 @@ module ard_ftab_upd #(
     output reg  [                 1:0] wr_scale,
     output reg  [                 1:0] wr_finend,
     output reg  [                 1:0] wr_live_at,
+    output reg                         wr_flushed,
     output wire                        wr_seen_fresh,
     output wire                        wr_tmo_set,
     output wire [       `ARD_ST_W-1:0] wr_tmo_state,
@@ -255,14 +260,11 @@ module ard_ftab_upd #(
       .wr_scan       (ahead_scan),
       .wr_new_key    (ahead_new_key),
       .wr_live_at    (ahead_live_at),
-      .wr_rule       (ahead_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W]),
-      .wr_fmark      (ahead_entry[`ARD_FE_FMARK_LSB]),
+      .wr_flushed    (ahead_flushed),
       .wr_valid      (ahead_valid),
       .key_same      (key_same),
       .late          (late),
       .late_ahead    (late),
-      .frule         (frule),
-      .fmark         (fmark),
       .key_equal_out (key_equal_now),
       .live_out      (live_now),
       .live_ahead_out(live_ahead_unused)
@@ -762,6 +764,45 @@ module ard_ftab_upd #(
     end else begin
       wr_live_at = live_tmo;
     end
+  end
+
+  // Test the new entry for a flush against the stamps of the operation behind. Each source
+  // of its rule is compared beforehand, so that the loop of the next operation starts from a
+  // register instead of a rule compare.
+  wire next_rule_host;
+  wire next_rule_own;
+  wire next_rule_ahead;
+  wire next_rule_cand;
+  reg  next_rule_equal;
+  reg  new_fmark;
+
+  assign next_rule_host  = host_rule_arg == next_frule;
+  assign next_rule_own   = rule == next_frule;
+  assign next_rule_ahead = ahead_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == next_frule;
+  assign next_rule_cand  = cand_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == next_frule;
+
+  always @* begin
+    if (do_host) begin
+      next_rule_equal = next_rule_host;
+    end else if (do_new) begin
+      next_rule_equal = next_rule_own;
+    end else if (ahead_wrote) begin
+      next_rule_equal = next_rule_ahead;
+    end else begin
+      next_rule_equal = next_rule_cand;
+    end
+
+    if ((do_host && !host_keep) || do_new) begin
+      new_fmark = fmark;
+    end else if (ahead_wrote) begin
+      new_fmark = ahead_entry[`ARD_FE_FMARK_LSB];
+    end else if (ahead_scanned) begin
+      new_fmark = ahead_fmark;
+    end else begin
+      new_fmark = cand_entry[`ARD_FE_FMARK_LSB];
+    end
+
+    wr_flushed = next_rule_equal && new_fmark != next_fmark;
   end
 
   assign wr_seen_fresh = fresh;

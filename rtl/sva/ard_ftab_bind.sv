@@ -69,5 +69,7 @@ bind ard_ftab ard_ftab_chk #(
     .wb_image(wb_image),
     .wb_way(wb_way),
     .wb_scan(wb_scan),
+    .wb_entry(wb_entry),
+    .wb_flushed(wb_flushed),
     .remove_inc(stat_inc[`ARD_STAT_REMOVE*`ARD_STAT_INC_W+:`ARD_STAT_INC_W])
 );

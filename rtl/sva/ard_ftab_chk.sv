@@ -75,6 +75,8 @@ module ard_ftab_chk #(
     input logic [4*WAYS*`ARD_FE_W-1:0] wb_image,
     input logic [          4*WAYS-1:0] wb_way,
     input logic                        wb_scan,
+    input logic [       `ARD_FE_W-1:0] wb_entry,
+    input logic                        wb_flushed,
 
     // REMOVE statistic
     input logic [`ARD_STAT_INC_W-1:0] remove_inc
@@ -419,6 +421,14 @@ module ard_ftab_chk #(
   a_host_latency :
   assert property (@(posedge aclk) !aresetn || hres_valid == host_pipe[LAT-1])
   else $error("ard_ftab: host result not exactly %0d cycles after its operation", LAT);
+
+  // The flush test that the update loop takes from a register matches the entry written
+  // one ahead against the stamps of the operation now in the update stage
+  a_flushed_ahead :
+  assert property (@(posedge aclk) !aresetn || !(u_valid && wb_wen != 4'd0) ||
+                   wb_flushed == (wb_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == u_frule &&
+                                  wb_entry[`ARD_FE_FMARK_LSB] != u_fmark))
+  else $error("ard_ftab: registered flush test of the write one ahead is wrong");
 
   // The microsecond stamps of operations in flight differ by at most one
   logic [LAT-1:0] now_valid_pipe;
