@@ -345,12 +345,16 @@ registers and their merge, and connects the units below.
        (same key, same side, same bucket, later microsecond) and carries
        its context
    * - ``ard_ftab_fwd``
-     - read to update stage
+     - f1 to f3
      - Merges the writes still in flight into the buckets, ages and flags
        every way (``ard_ftab_look``, ``ard_ftab_fix``), picks the
-       candidate entry and its window sums (``ard_ftab_cand``) and makes
-       every window and age compare (``ard_ftab_cmp``), and those with a
-       proxied acknowledgment (``ard_ftab_xcmp``)
+       candidate entry and its window sums (``ard_ftab_cand``) and
+       subtracts the time from the timeout registers
+   * - ``ard_ftab_precheck``
+     - f4
+     - Takes the write two ahead and makes every window and age compare
+       (``ard_ftab_cmp``), those with a proxied acknowledgment
+       (``ard_ftab_xcmp``), the proxy sums and the live counts
    * - ``ard_ftab_upd``
      - update stage
      - The one-cycle loop with ``ard_state`` and the placement

@@ -26,6 +26,7 @@ rtl/ard_ftab_fix.v
 rtl/ard_ftab_cand.v
 rtl/ard_ftab_cmp.v
 rtl/ard_ftab_xcmp.v
+rtl/ard_ftab_precheck.v
 rtl/ard_ftab_place.v
 rtl/ard_ftab_upd.v
 rtl/ard_ftab_merge.v
