@@ -330,8 +330,7 @@ spends ten cycles in the flow table: four stages that take the RAM data,
 forward the writes in flight and precompute, the update stage, and five
 output stages, two more than before the SYN proxy, for the translated
 number, its checksum and the response descriptor. ``ard_ftab`` holds the
-delay registers, the bucket RAMs, the init sweep, the write-back
-registers and their merge, and connects the units below.
+registered timeouts and connects the units below.
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +338,10 @@ registers and their merge, and connects the units below.
    * - Unit
      - Stages
      - Job
+   * - ``ard_ftab_delay``
+     - before entry
+     - Holds the hashed operation and its classification in ten registers
+       until its cookie arrives
    * - ``ard_ftab_ctx``
      - entry to update stage
      - Decodes the operation, relates it to the four operations ahead
@@ -359,10 +362,12 @@ registers and their merge, and connects the units below.
      - update stage
      - The one-cycle loop with ``ard_state`` and the placement
        (``ard_ftab_place``)
-   * - ``ard_ftab_merge``
-     - write-back
-     - Puts the new entry or the scanner's rewrite into the bucket image
-       after the write-back register, outside the loop
+   * - ``ard_ftab_store``
+     - read and write-back
+     - The bucket RAMs, their init sweep after reset and the write-back
+       registers, with ``ard_ftab_merge``, which puts the new entry or the
+       scanner's rewrite into the bucket image after the write-back
+       register, outside the loop
    * - ``ard_ftab_out``
      - after the update stage
      - Verdict, host result and statistics registers, the entry age, the

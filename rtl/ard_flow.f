@@ -12,6 +12,8 @@ rtl/ard_ftab_place.v
 rtl/ard_ftab_upd.v
 rtl/ard_ftab_merge.v
 rtl/ard_ftab_out.v
+rtl/ard_ftab_delay.v
+rtl/ard_ftab_store.v
 rtl/ard_ftab_ctx.v
 rtl/ard_ftab_fwd.v
 rtl/ard_ftab.v

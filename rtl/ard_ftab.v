@@ -76,34 +76,10 @@ module ard_ftab #(
   localparam SLOTS = 4 * WAYS;
   localparam CANON_W = `ARD_CANON_W;
   localparam BKT_W = `ARD_FT_BKT_W;
-  localparam IDX_W = BUCKETS > 1 ? $clog2(BUCKETS) : 1;
   localparam CNT_W = $clog2(WAYS + 1);
   localparam NT = `ARD_NUM_TIMEOUTS;
   localparam RULE_W = `ARD_RULE_W;
-  localparam integer LAST_BUCKET = BUCKETS - 1;
-  localparam [IDX_W-1:0] INDEX_LAST = LAST_BUCKET[IDX_W-1:0];
-  localparam [3:0] TABLE_MASK = TABLES >= 4 ? 4'b1111 : TABLES >= 2 ? 4'b0011 : 4'b0001;
 
-  // Init sweep
-  reg             init_busy_reg;
-  reg             init_done_reg;
-  reg [IDX_W-1:0] init_index_reg;
-
-  always @(posedge aclk) begin
-    if (!aresetn) begin
-      init_busy_reg  <= 1'b1;
-      init_done_reg  <= 1'b0;
-      init_index_reg <= {IDX_W{1'b0}};
-    end else if (init_busy_reg) begin
-      init_index_reg <= init_index_reg + {{(IDX_W - 1) {1'b0}}, 1'b1};
-      if (init_index_reg == INDEX_LAST) begin
-        init_busy_reg <= 1'b0;
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done = init_done_reg;
 
   // Delay the hashed operation until its cookie arrives
   wire                       op_valid;
@@ -113,55 +89,25 @@ module ard_ftab #(
   wire [4*`ARD_FT_BKT_W-1:0] op_index;
   wire [     `ARD_CLS_W-1:0] op_cls;
 
-  // The proofs build the unit without the delay, which only shifts every operation
-  generate
-    if (DELAY == 0) begin : g_undelayed
-      assign op_valid = hop_valid;
-      assign op_data  = hop_data;
-      assign op_canon = hop_canon;
-      assign op_dir   = hop_dir;
-      assign op_index = hop_index;
-      assign op_cls   = cls_data;
-    end else begin : g_delayed
-      reg     [          DELAY-1:0] valid_pipe;
-      reg     [     `ARD_OPB_W-1:0] data_pipe  [0:DELAY-1];
-      reg     [   `ARD_CANON_W-1:0] canon_pipe [0:DELAY-1];
-      reg     [          DELAY-1:0] dir_pipe;
-      reg     [4*`ARD_FT_BKT_W-1:0] index_pipe [0:DELAY-1];
-      reg     [     `ARD_CLS_W-1:0] cls_pipe   [0:DELAY-1];
-      integer                       stage;
 
-      always @(posedge aclk) begin
-        data_pipe[0]  <= hop_data;
-        canon_pipe[0] <= hop_canon;
-        dir_pipe[0]   <= hop_dir;
-        index_pipe[0] <= hop_index;
-        cls_pipe[0]   <= cls_data;
-        for (stage = 1; stage < DELAY; stage = stage + 1) begin
-          data_pipe[stage]  <= data_pipe[stage-1];
-          canon_pipe[stage] <= canon_pipe[stage-1];
-          dir_pipe[stage]   <= dir_pipe[stage-1];
-          index_pipe[stage] <= index_pipe[stage-1];
-          cls_pipe[stage]   <= cls_pipe[stage-1];
-        end
-        if (!aresetn) begin
-          valid_pipe <= {DELAY{1'b0}};
-        end else begin
-          valid_pipe[0] <= hop_valid;
-          for (stage = 1; stage < DELAY; stage = stage + 1) begin
-            valid_pipe[stage] <= valid_pipe[stage-1];
-          end
-        end
-      end
-
-      assign op_valid = valid_pipe[DELAY-1];
-      assign op_data  = data_pipe[DELAY-1];
-      assign op_canon = canon_pipe[DELAY-1];
-      assign op_dir   = dir_pipe[DELAY-1];
-      assign op_index = index_pipe[DELAY-1];
-      assign op_cls   = cls_pipe[DELAY-1];
-    end
-  endgenerate
+  ard_ftab_delay #(
+      .DELAY(DELAY)
+  ) u_delay (
+      .aclk     (aclk),
+      .aresetn  (aresetn),
+      .hop_valid(hop_valid),
+      .hop_data (hop_data),
+      .hop_canon(hop_canon),
+      .hop_dir  (hop_dir),
+      .hop_index(hop_index),
+      .cls_data (cls_data),
+      .op_valid (op_valid),
+      .op_data  (op_data),
+      .op_canon (op_canon),
+      .op_dir   (op_dir),
+      .op_index (op_index),
+      .op_cls   (op_cls)
+  );
 
   // Registered configuration
   reg [32*NT-1:0] timeouts_reg;
@@ -178,79 +124,49 @@ module ard_ftab #(
     end
   end
   // Operation context and its relations to the operations ahead
-  wire [     CTX_W-1:0] ctx_f1;
-  wire [     CTX_W-1:0] ctx_f2;
-  wire [     CTX_W-1:0] ctx_f3;
-  wire [     CTX_W-1:0] ctx_f4;
-  wire [     CTX_W-1:0] ctx_u;
-  wire [   CANON_W-1:0] canon_f2;
-  wire [   CANON_W-1:0] canon_u;
-  wire [   4*BKT_W-1:0] index_u;
-  wire [     REL_W-1:0] rel_f1;
-  wire [     REL_W-1:0] rel_f2;
-  wire [     REL_W-1:0] rel_f3;
-  wire [     REL_W-1:0] rel_f4;
-  wire [     REL_W-1:0] rel_u;
+  wire [    CTX_W-1:0] ctx_f1;
+  wire [    CTX_W-1:0] ctx_f2;
+  wire [    CTX_W-1:0] ctx_f3;
+  wire [    CTX_W-1:0] ctx_f4;
+  wire [    CTX_W-1:0] ctx_u;
+  wire [  CANON_W-1:0] canon_f2;
+  wire [  CANON_W-1:0] canon_u;
+  wire [  4*BKT_W-1:0] index_u;
+  wire [    REL_W-1:0] rel_f1;
+  wire [    REL_W-1:0] rel_f2;
+  wire [    REL_W-1:0] rel_f3;
+  wire [    REL_W-1:0] rel_f4;
+  wire [    REL_W-1:0] rel_u;
 
   // Write-back registers of the update stage, and the same one cycle older
-  reg  [           3:0] wb_wen;
-  reg  [   4*BKT_W-1:0] wb_index;
-  reg  [     IMG_W-1:0] wb_base;
-  wire [     IMG_W-1:0] wb_image;
-  reg  [     SLOTS-1:0] wb_way;
-  reg                   wb_scan;
-  reg  [     SLOTS-1:0] wb_scan_live;
-  reg                   wb_scan_fmark;
-  reg  [`ARD_GEN_W-1:0] wb_scan_gen;
-  reg                   wb_new_key;
-  reg  [      FE_W-1:0] wb_entry;
-  reg                   wb_updated;
-  reg                   wb_created;
-  reg                   wb_host;
-  reg  [           1:0] wb_wr_end;
-  reg  [           1:0] wb_wr_maxend;
-  reg  [           1:0] wb_wr_maxwin;
-  reg  [           1:0] wb_wr_scale;
-  reg  [           1:0] wb_wr_finend;
-  reg  [           1:0] wb_live_at;
-  reg                   wb_flushed;
-  reg                   wb_seen_fresh;
-  reg                   wb_tmo_set;
-  reg  [ `ARD_ST_W-1:0] wb_tmo_state;
-  reg                   wb_tmo_ge1;
-  reg                   wb_tmo_ge2;
-  reg                   wb_keep;
-  reg                   wb_estab;
-  reg                   wb_sent;
-  reg  [           3:0] wb2_wen;
-  reg  [     IMG_W-1:0] wb2_image;
-
-  // Give the merge its own copies of the written way and entry, because their fan-out over
-  // every way of the image would otherwise slow the copies that the update loop reads. The
-  // valid bits that the loop and the flag fixes read are merged from the ways set and cleared
-  // by the write, so that the select of the wide image lies on neither. A plain copy of the
-  // way would not do, because synthesis merges registers that take the same input.
-  reg  [     SLOTS-1:0] merge_way_reg;
-  reg  [      FE_W-1:0] merge_entry_reg;
-  reg  [     SLOTS-1:0] valid_set_reg;
-  reg  [     SLOTS-1:0] valid_clear_reg;
-  wire [     SLOTS-1:0] wb_loop_valid;
-
-  ard_ftab_merge #(
-      .WAYS(WAYS)
-  ) u_merge (
-      .base       (wb_base),
-      .way        (merge_way_reg),
-      .entry      (merge_entry_reg),
-      .valid_set  (valid_set_reg),
-      .valid_clear(valid_clear_reg),
-      .scan       (wb_scan),
-      .scan_live  (wb_scan_live),
-      .scan_fmark (wb_scan_fmark),
-      .scan_gen   (wb_scan_gen),
-      .image      (wb_image),
-      .valid      (wb_loop_valid)
-  );
+  wire [          3:0] wb_wen;
+  wire [  4*BKT_W-1:0] wb_index;
+  wire [    IMG_W-1:0] wb_image;
+  wire [    SLOTS-1:0] wb_way;
+  wire                 wb_scan;
+  wire                 wb_new_key;
+  wire [     FE_W-1:0] wb_entry;
+  wire                 wb_updated;
+  wire                 wb_created;
+  wire                 wb_host;
+  wire [          1:0] wb_wr_end;
+  wire [          1:0] wb_wr_maxend;
+  wire [          1:0] wb_wr_maxwin;
+  wire [          1:0] wb_wr_scale;
+  wire [          1:0] wb_wr_finend;
+  wire [          1:0] wb_live_at;
+  wire                 wb_flushed;
+  wire                 wb_seen_fresh;
+  wire                 wb_tmo_set;
+  wire [`ARD_ST_W-1:0] wb_tmo_state;
+  wire                 wb_tmo_ge1;
+  wire                 wb_tmo_ge2;
+  wire                 wb_keep;
+  wire                 wb_estab;
+  wire                 wb_sent;
+  wire [          3:0] wb2_wen;
+  wire [    IMG_W-1:0] wb2_image;
+  wire [    SLOTS-1:0] wb_loop_valid;
 
   ard_ftab_ctx #(
       .BUCKETS   (BUCKETS),
@@ -266,7 +182,7 @@ module ard_ftab #(
       .hop_dir     (op_dir),
       .hop_index   (op_index),
       .ck_data     (ck_data),
-      .table_ready (init_done_reg),
+      .table_ready (init_done),
       .policy_valid(policy_valid),
       .policy_gen  (policy_gen),
       .exc_fwd     (exc_fwd),
@@ -286,44 +202,10 @@ module ard_ftab #(
       .rel_u       (rel_u)
   );
 
-  // Bucket RAMs, one per table, swept empty after reset
-  wire [  IMG_W-1:0] ram_rd_data;
-  wire [        3:0] ram_wr_en;
-  wire [4*IDX_W-1:0] ram_wr_addr;
-  wire [  IMG_W-1:0] ram_wr_data;
+  // Buckets read from the RAMs
+  wire [     IMG_W-1:0] ram_rd_data;
 
-  genvar table_gen;
-  generate
-    for (table_gen = 0; table_gen < TABLES; table_gen = table_gen + 1) begin : g_table
-      assign ram_wr_en[table_gen] = init_busy_reg || wb_wen[table_gen];
-      assign ram_wr_addr[table_gen*IDX_W+:IDX_W] = init_busy_reg ? init_index_reg :
-          wb_index[table_gen*BKT_W+:IDX_W];
-      assign ram_wr_data[table_gen*BK_W+:BK_W] = init_busy_reg ? {BK_W{1'b0}} :
-          wb_image[table_gen*BK_W+:BK_W];
 
-      ard_ram_1r1w #(
-          .WIDTH (BK_W),
-          .DEPTH (BUCKETS),
-          .ADDR_W(IDX_W)
-      ) u_ram (
-          .clk    (aclk),
-          .rd_en  (1'b1),
-          .rd_addr(op_index[table_gen*BKT_W+:IDX_W]),
-          .rd_data(ram_rd_data[table_gen*BK_W+:BK_W]),
-          .wr_en  (ram_wr_en[table_gen]),
-          .wr_addr(ram_wr_addr[table_gen*IDX_W+:IDX_W]),
-          .wr_data(ram_wr_data[table_gen*BK_W+:BK_W])
-      );
-    end
-
-    // Tie off the tables that a small configuration leaves out, so they read as empty
-    for (table_gen = TABLES; table_gen < 4; table_gen = table_gen + 1) begin : g_absent
-      assign ram_wr_en[table_gen] = 1'b0;
-      assign ram_wr_addr[table_gen*IDX_W+:IDX_W] = {IDX_W{1'b0}};
-      assign ram_wr_data[table_gen*BK_W+:BK_W] = {BK_W{1'b0}};
-      assign ram_rd_data[table_gen*BK_W+:BK_W] = {BK_W{1'b0}};
-    end
-  endgenerate
 
   // Forward the writes in flight and precompute the update stage inputs
   wire [     IMG_W-1:0] images_u;
@@ -706,69 +588,74 @@ module ard_ftab #(
       .view_live       (view_live)
   );
 
-  // Write-back registers
-  always @(posedge aclk) begin
-    wb_index        <= index_u;
-    wb_base         <= upd_base;
-    wb_scan_live    <= upd_scan_live;
-    wb_scan_fmark   <= ctx_u[C_FMARK];
-    wb_scan_gen     <= ctx_u[C_GEN+:`ARD_GEN_W];
-    wb_new_key      <= upd_new_key;
-    wb_entry        <= upd_entry;
-    merge_entry_reg <= upd_entry;
-    wb_wr_end       <= upd_wr_end;
-    wb_wr_maxend    <= upd_wr_maxend;
-    wb_wr_maxwin    <= upd_wr_maxwin;
-    wb_wr_scale     <= upd_wr_scale;
-    wb_wr_finend    <= upd_wr_finend;
-    wb_live_at      <= upd_live_at;
-    wb_flushed      <= upd_flushed;
-    wb_seen_fresh   <= upd_seen_fresh;
-    wb_tmo_set      <= upd_tmo_set;
-    wb_tmo_state    <= upd_tmo_state;
-    wb_tmo_ge1      <= upd_tmo_ge1;
-    wb_tmo_ge2      <= upd_tmo_ge2;
-    wb2_image       <= wb_image;
-  end
-
-  always @(posedge aclk) begin
-    if (!aresetn) begin
-      wb_wen        <= 4'd0;
-      wb_way        <= {SLOTS{1'b0}};
-      merge_way_reg <= {SLOTS{1'b0}};
-      wb_scan       <= 1'b0;
-      wb_updated    <= 1'b0;
-      wb_created    <= 1'b0;
-      wb_host       <= 1'b0;
-      wb_keep       <= 1'b0;
-      wb_estab      <= 1'b0;
-      wb_sent       <= 1'b0;
-      wb2_wen       <= 4'd0;
-    end else begin
-      wb_wen        <= upd_wen & TABLE_MASK;
-      wb_way        <= upd_way;
-      merge_way_reg <= upd_way;
-      wb_scan       <= upd_scan;
-      wb_updated    <= upd_updated;
-      wb_created    <= upd_created;
-      wb_host       <= upd_host;
-      wb_keep       <= upd_keep;
-      wb_estab      <= upd_estab;
-      wb_sent       <= upd_sent;
-      wb2_wen       <= wb_wen;
-    end
-  end
-
-  // Ways whose valid bit the write sets or clears
-  always @(posedge aclk) begin
-    if (!aresetn) begin
-      valid_set_reg   <= {SLOTS{1'b0}};
-      valid_clear_reg <= {SLOTS{1'b0}};
-    end else begin
-      valid_set_reg   <= upd_way & {SLOTS{upd_entry[`ARD_FE_VALID_LSB]}};
-      valid_clear_reg <= upd_way & {SLOTS{!upd_entry[`ARD_FE_VALID_LSB]}};
-    end
-  end
+  // Bucket RAMs, swept empty after reset, and the write-back stage
+  ard_ftab_store #(
+      .BUCKETS(BUCKETS),
+      .WAYS   (WAYS),
+      .TABLES (TABLES)
+  ) u_store (
+      .aclk          (aclk),
+      .aresetn       (aresetn),
+      .rd_index      (op_index),
+      .ram_rd_data   (ram_rd_data),
+      .init_done     (init_done),
+      .index_u       (index_u),
+      .upd_base      (upd_base),
+      .upd_scan_live (upd_scan_live),
+      .upd_new_key   (upd_new_key),
+      .upd_entry     (upd_entry),
+      .upd_wr_end    (upd_wr_end),
+      .upd_wr_maxend (upd_wr_maxend),
+      .upd_wr_maxwin (upd_wr_maxwin),
+      .upd_wr_scale  (upd_wr_scale),
+      .upd_wr_finend (upd_wr_finend),
+      .upd_live_at   (upd_live_at),
+      .upd_flushed   (upd_flushed),
+      .upd_seen_fresh(upd_seen_fresh),
+      .upd_tmo_set   (upd_tmo_set),
+      .upd_tmo_state (upd_tmo_state),
+      .upd_tmo_ge1   (upd_tmo_ge1),
+      .upd_tmo_ge2   (upd_tmo_ge2),
+      .upd_wen       (upd_wen),
+      .upd_way       (upd_way),
+      .upd_scan      (upd_scan),
+      .upd_updated   (upd_updated),
+      .upd_created   (upd_created),
+      .upd_host      (upd_host),
+      .upd_keep      (upd_keep),
+      .upd_estab     (upd_estab),
+      .upd_sent      (upd_sent),
+      .scan_fmark    (ctx_u[C_FMARK]),
+      .scan_gen      (ctx_u[C_GEN+:`ARD_GEN_W]),
+      .wb_wen        (wb_wen),
+      .wb_index      (wb_index),
+      .wb_image      (wb_image),
+      .wb_way        (wb_way),
+      .wb_scan       (wb_scan),
+      .wb_new_key    (wb_new_key),
+      .wb_entry      (wb_entry),
+      .wb_updated    (wb_updated),
+      .wb_created    (wb_created),
+      .wb_host       (wb_host),
+      .wb_wr_end     (wb_wr_end),
+      .wb_wr_maxend  (wb_wr_maxend),
+      .wb_wr_maxwin  (wb_wr_maxwin),
+      .wb_wr_scale   (wb_wr_scale),
+      .wb_wr_finend  (wb_wr_finend),
+      .wb_live_at    (wb_live_at),
+      .wb_flushed    (wb_flushed),
+      .wb_seen_fresh (wb_seen_fresh),
+      .wb_tmo_set    (wb_tmo_set),
+      .wb_tmo_state  (wb_tmo_state),
+      .wb_tmo_ge1    (wb_tmo_ge1),
+      .wb_tmo_ge2    (wb_tmo_ge2),
+      .wb_keep       (wb_keep),
+      .wb_estab      (wb_estab),
+      .wb_sent       (wb_sent),
+      .wb2_wen       (wb2_wen),
+      .wb2_image     (wb2_image),
+      .wb_loop_valid (wb_loop_valid)
+  );
 
   // Verdicts, host results and statistics, padded to the fixed latency
   wire [RULE_W-1:0] vd_rule;

@@ -4,14 +4,14 @@ bind ard_ftab ard_ftab_chk #(
     .BUCKETS(BUCKETS),
     .WAYS   (WAYS),
     .TABLES (TABLES),
-    .IDX_W  (IDX_W)
+    .IDX_W  (BUCKETS > 1 ? $clog2(BUCKETS) : 1)
 ) u_ard_ftab_chk (
     .aclk(aclk),
     .aresetn(aresetn),
-    .init_busy(init_busy_reg),
-    .ram_wr_en(ram_wr_en),
-    .ram_wr_addr(ram_wr_addr),
-    .ram_wr_data(ram_wr_data),
+    .init_busy(u_store.init_busy_reg),
+    .ram_wr_en(u_store.ram_wr_en),
+    .ram_wr_addr(u_store.ram_wr_addr),
+    .ram_wr_data(u_store.ram_wr_data),
     .hop_valid(op_valid),
     .hop_data(op_data),
     .vd_valid(vd_valid),
