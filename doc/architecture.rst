@@ -323,6 +323,13 @@ stored value and the candidate value of the operation ahead are made
 before it, key equality with the operations ahead is computed early, and
 each bucket carries per-way live bits and a live count.
 
+The unit assumes that two packet operations of one port enter at least
+three cycles apart, as the slot rotation issues them, and its bound
+checker asserts it. The update stage relies on this assumption, because
+a cookie ACK that creates an entry (P2), the server's SYN+ACK (P8) and a
+client's packet of the same flow in three adjacent cycles would give the
+client's packet a delta formed from the DELTA read before the P2.
+
 The hashed operation and its classification reach the flow table 24
 cycles after the slot and wait in ten registers for the operation's
 cookie, which arrives 34 cycles after the slot. From there the operation

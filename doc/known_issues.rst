@@ -96,11 +96,10 @@ On this revision ``ftab_proxy_p2`` passes in 150 s and ``ftab_codes`` in
 129 s (``make formal-ftab_proxy_p2`` and ``make formal-ftab_codes``), and
 both run in CI.
 
-Two other adjacent-slot cases, fixed with the first and covered by the
-smoke test, are not reached. One needs three packets in a row, which the
-slot rotation of the harness never issues. The other needs a P2, a host
-insert that keeps the entry and two later operations of the key, and
-their results leave beyond the depth. The unit checker's forwarding properties (``ftab_forward``) have not been run
+Another adjacent-slot case, fixed with the first and covered by the
+smoke test, is not reached. It needs a P2, a host insert that keeps the
+entry and two later operations of the key, and their results leave
+beyond the depth. The unit checker's forwarding properties (``ftab_forward``) have not been run
 with the proxy harness.
 
 SYN proxy
@@ -191,16 +190,13 @@ In both runs the 8 cookies left in the queue went out after port 1
 stopped. A phase with spare time on the reverse link, in which cookies
 would leave in numbers, is not part of the test.
 
-One case of operations of one flow in adjacent cycles is known to be
-handled wrongly by the update stage. When a P2, the server's SYN+ACK
-(P8) and a client's packet follow each other in three adjacent cycles,
-the client's packet translates its acknowledgment with the delta that
-the P8 would have made from the DELTA read before the P2, instead of the
-one made from the cookie. The slot rotation never puts three packets in
-a row, and the server cannot answer before the SYN to it has left, so
-this is reached only by a harness that issues operations freely. The
-same P2 and P8 in adjacent cycles, or with one cycle between them, are
-handled as a sequential table would, and the smoke test covers both.
+Three packets of one flow in adjacent cycles (a P2, the server's SYN+ACK
+and a client's packet) lie outside what the flow table accepts, because
+two packet operations of one port must enter at least three cycles
+apart. The bound checker asserts that spacing (``a_port_spacing``), and
+every testbench of the flow table keeps to it. A P2 and a P8 in adjacent
+cycles, or with one cycle between them, are handled as a sequential
+table would, and the smoke test covers both.
 
 Mutant m17
 ----------

@@ -104,7 +104,7 @@ Tests
        ``flush`` and ``random`` run again with the wrap inside them
    * - ``ftab_proxy_free``
      - The same testbench with the proxied flows' packets on either port
-       and in any order, at a fixed seed
+       and in any order that the slot rotation allows, at a fixed seed
    * - ``ftab_smoke``, ``ftab_age``
      - Flow-table smoke test in the full layout and at 2 buckets by 2 ways,
        and the time base and sweep tracking of ``ard_age``

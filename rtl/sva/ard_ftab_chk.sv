@@ -422,6 +422,35 @@ module ard_ftab_chk #(
   assert property (@(posedge aclk) !aresetn || hres_valid == host_pipe[LAT-1])
   else $error("ard_ftab: host result not exactly %0d cycles after its operation", LAT);
 
+  // Packet operations of one port enter at least three cycles apart, as the slot rotation
+  // issues them. The update stage relies on it, because a P2, the server's SYN+ACK and a
+  // client's packet of one flow in three adjacent cycles get a wrong translation.
+  logic [1:0] port_pkt_now;
+  logic [1:0] port_pkt_d1;
+  logic [1:0] port_pkt_d2;
+
+  assign port_pkt_now = {2{hop_valid && hop_kind == `ARD_OP_PKT}} & (
+      `ARD_OPB_PORT(hop_data)
+      ? 2'b10 : 2'b01);
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      port_pkt_d1 <= '0;
+      port_pkt_d2 <= '0;
+    end else begin
+      port_pkt_d1 <= port_pkt_now;
+      port_pkt_d2 <= port_pkt_d1;
+    end
+  end
+
+  a_port_spacing :
+  assert property (@(posedge aclk) !aresetn || (port_pkt_now & (port_pkt_d1 | port_pkt_d2)) == 2'b00)
+  else
+    $error(
+        "ard_ftab: two packet operations of port %0d closer than three cycles",
+        `ARD_OPB_PORT(hop_data)
+    );
+
   // The flush test that the update loop takes from a register matches the entry written
   // one ahead against the stamps of the operation now in the update stage
   a_flushed_ahead :

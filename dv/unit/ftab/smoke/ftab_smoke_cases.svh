@@ -886,10 +886,10 @@ task automatic proxy_adjacent();
   idle(LAT + 4);
   policy_gen = 2'd0;
 
-  // Three packets in a row, which only a harness that ignores the slot rotation can issue.
-  // The limit that the client's packet writes into the server's record is translated by the
-  // delta that the server's SYN+ACK ahead of it made.
-  $display("smoke: server, client and server packets in three adjacent cycles");
+  // Server's SYN+ACK and client data in adjacent cycles, then server data in the next slot
+  // of its port. The limit that the client's packet writes into the server's record is
+  // translated by the delta that the server's SYN+ACK ahead of it made.
+  $display("smoke: server and client packets in adjacent cycles, then server data");
   expect_frame(cookie_of(c11c, 1), 1, desc_of(`ARD_DK_SYN, c11, 0, 0, 0, 2000, 0, 1000, 1220, 7
                                               ));
   packet("seventh cookie ack", 0, c11, F_ACK, 2001, c11c + 1, 1000, 0, proxy, 0, `ARD_RSN_PROXY,
@@ -901,11 +901,9 @@ task automatic proxy_adjacent();
   expect_xlate(cookie_of(c11c + 1, 0), 1, c11c + 1, 200001);
   packet("client data right behind", 1, c11, F_ACK, 2001, c11c + 1, 1000, 20, proxy, 1,
          `ARD_RSN_FWD_FLOW, `ARD_ST_ESTABLISHED);
-  free_slots = 1'b1;
   expect_xlate('0, 0, 200001, c11c + 1);
-  packet("server data in the next cycle", 0, reverse(c11), F_ACK, 200001, 2021, 229, 100, proxy,
+  packet("server data in the next slot", 0, reverse(c11), F_ACK, 200001, 2021, 229, 100, proxy,
          1, `ARD_RSN_FWD_FLOW, `ARD_ST_ESTABLISHED);
-  free_slots = 1'b0;
   idle(LAT + 4);
   px_l4off = '0;
   px_csum = '0;

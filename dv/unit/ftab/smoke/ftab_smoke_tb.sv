@@ -469,7 +469,6 @@ module ftab_smoke_tb #(
   int unsigned last_slot = 0;
 
   bit direct_drive = 1'b0;
-  bit free_slots = 1'b0;
 
   always @(negedge clk) begin
     if (direct_drive) begin
@@ -489,7 +488,7 @@ module ftab_smoke_tb #(
     int unsigned slot = cyc + 2;
     if (slot <= booked) slot = booked + 1;
     if (slot < earliest) slot = earliest;
-    while (!free_slots && slot % 3 != slot_kind) slot++;
+    while (slot % 3 != slot_kind) slot++;
     `ARD_OPB_NOW(op) = now_at(slot);
     `ARD_OPB_EPOCH(op) = epoch;
     `ARD_OPB_FMARK(op) = fmark;

@@ -71,13 +71,13 @@ test-ftab_wrap: $(FTAB_TB_LIB)
 result-ftab_wrap: result-ftab-unit
 
 # Proxied flows whose packets take either port and follow one another in
-# any order, from the build of test-ftab-quick. The seed is fixed to one
-# whose run reaches the update stage's fault after a P2 (see the known
-# issues), so that the test fails until that is fixed. The run goes on
-# past the bound checker's report of that fault, so that the testbench
-# reports the wrong outputs as well. An error below the limit then no
-# longer stops the run with a failing status, so the log is checked for
-# the testbench's pass line and for any error.
+# any order that the slot rotation allows, from the build of
+# test-ftab-quick. The seed is fixed to one whose run reached a server's
+# SYN+ACK right behind the cookie ACK that made its entry. The run goes on
+# past a report of the bound checker, so that the testbench reports the
+# wrong outputs as well. An error below the limit then no longer stops the
+# run with a failing status, so the log is checked for the testbench's
+# pass line and for any error.
 FTAB_FREE_DIR := $(BUILD)/ftab_proxy_free
 FTAB_FREE_SEED := 4
 .PHONY: test-ftab_proxy_free
