@@ -1356,6 +1356,48 @@ static uint32_t bad_cookie(ftab_gen *g, const proxied *x, uint64_t c)
     }
 }
 
+/* Data or FIN of an open proxied connection from one side, or its ACK
+ * once the connection closes. The client acknowledges in its own numbers,
+ * so the delta comes off the server's. Only the client starts over once
+ * both sides have sent their FIN. */
+static void proxy_open_step(ftab_gen *g, unsigned port, uint64_t c,
+                            proxied *x, unsigned from, unsigned roll,
+                            unsigned data_below, unsigned paylen)
+{
+    static const char *const data_note[2] = {"data from C", "data from S"};
+    static const char *const fin_note[2] = {"FIN from C", "FIN from S"};
+    static const char *const ack_note[2] = {"ACK from C", "ACK from S"};
+    ftab_flow *f = &g->flows[x->flow];
+    unsigned to = from == ORIG ? RESP : ORIG;
+    uint32_t delta = from == ORIG ? x->server_isn - x->cookie : 0;
+    uint32_t ack = f->next[to] - delta;
+
+    if (x->stage == PX_OPEN) {
+        if (roll < data_below) {
+            ftab_gen_segment(g, port, c, x->flow, from, ACK | PSH,
+                             f->next[from], ack, paylen, NULL,
+                             data_note[from]);
+            f->next[from] += paylen;
+            return;
+        }
+        ftab_gen_segment(g, port, c, x->flow, from, FIN | ACK, f->next[from],
+                         ack, 0, NULL, fin_note[from]);
+        f->next[from]++;
+        f->fin[from] = 1;
+        x->stage = PX_CLOSING;
+        return;
+    }
+
+    ftab_gen_segment(g, port, c, x->flow, from,
+                     f->fin[from] ? ACK : FIN | ACK, f->next[from], ack, 0,
+                     NULL, f->fin[from] ? ack_note[from] : fin_note[from]);
+    if (!f->fin[from])
+        f->next[from]++;
+    f->fin[from] = 1;
+    if (from == ORIG && f->fin[RESP] && roll < 50)
+        x->stage = PX_IDLE;
+}
+
 /* Next packet of a proxied connection from the endpoint on this port */
 static void proxy_packet(ftab_gen *g, population *p, unsigned port,
                          uint64_t c)
@@ -1435,31 +1477,8 @@ static void proxy_packet(ftab_gen *g, population *p, unsigned port,
                     "data before the server answered");
             }
             break;
-        case PX_OPEN:
-            if (roll < 92) {
-                ftab_gen_segment(g, port, c, x->flow, ORIG, ACK | PSH,
-                                 f->next[ORIG], f->next[RESP] - delta, paylen,
-                                 NULL, "data from C");
-                f->next[ORIG] += paylen;
-                break;
-            }
-            ftab_gen_segment(g, port, c, x->flow, ORIG, FIN | ACK,
-                             f->next[ORIG], f->next[RESP] - delta, 0, NULL,
-                             "FIN from C");
-            f->next[ORIG]++;
-            f->fin[ORIG] = 1;
-            x->stage = PX_CLOSING;
-            break;
         default:
-            ftab_gen_segment(g, port, c, x->flow, ORIG,
-                             f->fin[ORIG] ? ACK : FIN | ACK, f->next[ORIG],
-                             f->next[RESP] - delta, 0, NULL,
-                             f->fin[ORIG] ? "ACK from C" : "FIN from C");
-            if (!f->fin[ORIG])
-                f->next[ORIG]++;
-            f->fin[ORIG] = 1;
-            if (f->fin[RESP] && roll < 50)
-                x->stage = PX_IDLE;
+            proxy_open_step(g, port, c, x, ORIG, roll, 92, paylen);
             break;
         }
         return;
@@ -1518,27 +1537,10 @@ static void proxy_packet(ftab_gen *g, population *p, unsigned port,
                              "SYN+ACK again");
             break;
         }
-        if (roll < 93) {
-            ftab_gen_segment(g, port, c, x->flow, RESP, ACK | PSH,
-                             f->next[RESP], f->next[ORIG], paylen, NULL,
-                             "data from S");
-            f->next[RESP] += paylen;
-            break;
-        }
-        ftab_gen_segment(g, port, c, x->flow, RESP, FIN | ACK, f->next[RESP],
-                         f->next[ORIG], 0, NULL, "FIN from S");
-        f->next[RESP]++;
-        f->fin[RESP] = 1;
-        x->stage = PX_CLOSING;
+        proxy_open_step(g, port, c, x, RESP, roll, 93, paylen);
         break;
     default:
-        ftab_gen_segment(g, port, c, x->flow, RESP,
-                         f->fin[RESP] ? ACK : FIN | ACK, f->next[RESP],
-                         f->next[ORIG], 0, NULL,
-                         f->fin[RESP] ? "ACK from S" : "FIN from S");
-        if (!f->fin[RESP])
-            f->next[RESP]++;
-        f->fin[RESP] = 1;
+        proxy_open_step(g, port, c, x, RESP, roll, 93, paylen);
         break;
     }
 }
