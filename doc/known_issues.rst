@@ -214,8 +214,9 @@ Missed targets
 --------------
 
 ``make synth`` with the SYN proxy met 450 MHz only on its fifth run, on
-this revision, with +56.1 ps and no failing endpoint (1,758,700 cells,
-2.65 mm2, 3,640 RAM macros). Every run was built 100 ps inside the clock
+the revision before the flow table's timing was closed, with +56.1 ps
+and no failing endpoint (1,758,700 cells, 2.65 mm2, 3,640 RAM macros).
+Every run was built 100 ps inside the clock
 and reported against the SDC. The margin is thin and moves by up to
 about 100 ps with changes elsewhere, as the last two runs show: they
 differ only by the action-code fix in the flow table's context stage
@@ -252,7 +253,7 @@ cookie unit at +56.1 ps.
      - -121.9 ps
      - 7
      - ``merge_way_reg`` into ``wb_entry`` (flow table's update loop)
-   * - This revision
+   * - Action-code fix and the shared adder header
      - +56.1 ps
      - 0
      - 0
@@ -264,71 +265,10 @@ output merge alone (``make syn-verdict``) by 325.6 ps, so the whole
 design runs these units far closer to the clock than their own runs.
 
 ``make syn-ftab``, which synthesizes the flow table alone with the same
-options at 2,220 ps, misses on the revision that adds the SYN proxy. Its
-first run missed by 216.0 ps over 14 endpoints, in the window checks
-made with a translated acknowledgment (``maxend_grows_x1_u`` and
-``maxend_grows_xs_u``) and in the limit plus the delta of a P8 one
-ahead (``ack_limit_x1_u``). Three attempts to fix those paths followed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Revision
-     - Worst setup slack
-     - Total negative slack
-     - Failing endpoints
-   * - Zero test of the limit sum without a carry chain, stored delta and
-       scale picked after the compares and adds
-     - -149.7 ps
-     - -2.88 ns
-     - 81
-   * - 16-bit halves of the delta adds and the registered limit of the
-       operation one ahead
-     - -267.3 ps
-     - -5.73 ns
-     - 258
-   * - Adjacent-slot fixes, time since SENT formed a stage early, candidate
-       DELTA and SENT taken from registers, valid bits of the loop merged
-       from their own registers, split output adds
-     - -128.2 ps
-     - -8.46 ns
-     - 102
-
-That revision clears the paths that the previous run named: the resend
-compare (``rel_f4`` to ``resend_due_u``), the write-back merge select
-into ``wb_live_at``, ``wb_entry`` and the response registers, and the
-candidate's DELTA into ``new_delta_f4`` and ``ack_stored_f4``. Its run
-misses on these paths:
-
-* ``ack_limit_f4`` to ``maxend_grows_xs_u[3]`` (-128.2 ps, 5 endpoints),
-  the limit at the scale one ahead plus the stored delta against MAXEND.
-  Adding that limit and the delta a stage early was tried twice, and the
-  add then missed by 62.9 ps and 112.7 ps in the earlier stage, because
-  the scale one ahead and a SYN's zero scale pick the limit late in it.
-* The update loop (-120.1 ps, 95 endpoints in ``wb_entry`` and
-  ``wb_live_at``), from the flush mark of the entry written one ahead
-  (``wb_entry[304]``) through the liveness correction, the hit and the
-  state machine to the window records of the new entry. The loop itself
-  did not change, and it met with +26.4 ps in one intermediate run.
-* ``wb_updated`` through the write two ahead to ``check_4_xs_u``
-  (-94.4 ps, 2 endpoints).
-
-Synthesis is deterministic on one RTL (two runs of that revision gave the
-same figures), but its results move by some 150 ps with small changes
-elsewhere. Over the six runs of that revision and the intermediate ones
-the worst slack lay between -328.5 ps and -88.2 ps. The best (-88.2 ps,
--0.41 ns over 11 endpoints) came from an intermediate revision, whose
-remaining paths were then fixed, while the unchanged loop moved from
-+26.4 ps to -120.1 ps. Synthesis took its own estimate as met in every
-run, and it trades spare time for area against that estimate, so many
-adds near the limit are built as ripple chains.
-The action-code fix that followed changes the flow table's context
-stage, and ``make syn-ftab`` was not rerun after it. In the whole design
-(``make synth``, above) the flow table's worst paths are those of the
-update loop.
-Before the proxy the unit missed by 142.3 ps over 59 endpoints on paths
-into ``end_limit_f4`` and ``ack_limit_f4``, and its best run met with
-+22.3 ps, after the flow table was split.
+options at 2,220 ps, meets the clock with +89.9 ps and no failing
+endpoint (561,853 cells). Its worst path runs from the context of the
+update stage into the liveness bits of the write-back registers
+(``wb_live_at``). ``make synth`` has not been run on this revision.
 
 The parser and the label search meet the clock alone (``make
 syn-parse``, +222.5 ps, and ``make syn-label``, +358.1 ps).
