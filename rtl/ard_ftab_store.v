@@ -9,8 +9,11 @@ module ard_ftab_store #(
 ) (
     input  wire                        aclk,
     input  wire                        aresetn,
-    // Read of the operation entering stage f1
+    // Read of the operation entering stage f1. A table of fewer buckets reads only the low
+    // bits of each index.
+    // verilator lint_off UNUSEDSIGNAL
     input  wire [ 4*`ARD_FT_BKT_W-1:0] rd_index,
+    // verilator lint_on UNUSEDSIGNAL
     output wire [4*WAYS*`ARD_FE_W-1:0] ram_rd_data,
     output wire                        init_done,
 
