@@ -26,7 +26,7 @@ PNR_MACRO_LIBS = $(addprefix $(PNR_LIB_DIR)/,$(addsuffix .lib,$(PNR_MACRO_NAMES)
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-equiv pnr-equiv-synth pnr-sim-smoke pnr-sim-reset
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-netlist-check pnr-equiv pnr-equiv-synth pnr-sim-smoke pnr-sim-reset
 
 # Run both checks of the layout, and fail if either fails
 pnr: pnr-flow
@@ -96,13 +96,21 @@ pnr-flow: pnr-synth
 	  NUM_CORES=$(PNR_CORES) PNR_BUILD=$(PNR_BUILD) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
 	  > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 
-# The report also checks every connection of the routed netlist, with the
-# pin directions of the kit's cell and macro LEF files
-PNR_LEF_FILES = $(wildcard $(FLOW_HOME)/platforms/asap7/lef/*.lef)
+# The report also checks every connection of the routed netlist with
+# gatesyn's lint, the cells read as their models and the macros as boxes.
+# pnr-netlist-check runs the same check on another netlist.
+PNR_CHECK = bash $(PNR_ROOT)/tools/pnr_netlist_check.sh
+PNR_CHECK_SETTINGS = CHECK_DIR=$(PNR_BUILD)/check CHECK_TOP=$(REDUCED_TOP) \
+  CHECK_LIBS="$(PNR_SLOW_LIBS)" CHECK_MACROS="$(PNR_MACRO_NAMES)" \
+  CHECK_MACRO_MODELS="$(MACRO_MODEL_FILES)" GATESYN=$(GATESYN)
+PNR_CHECK_NETLIST ?= $(PNR_NETLIST)
 
 pnr-report:
-	$(PYTHON) pnr/pnr_report.py $(PNR_BUILD)/flow $(PNR_NICKNAME) --top $(REDUCED_TOP) \
-	  --lef $(PNR_LEF_FILES)
+	$(PNR_CHECK_SETTINGS) $(PYTHON) pnr/pnr_report.py $(PNR_BUILD)/flow $(PNR_NICKNAME) \
+	  --check "$(PNR_CHECK)"
+
+pnr-netlist-check:
+	$(PNR_CHECK_SETTINGS) $(PNR_CHECK) $(abspath $(PNR_CHECK_NETLIST))
 
 # Equivalence of the routed netlist with the RTL of the same sizes, unit
 # by unit. The whole flat top found no answer within its budget, so each
