@@ -4,10 +4,10 @@
 import argparse
 import json
 import re
+import shlex
+import subprocess
 import sys
 from pathlib import Path
-
-import netlist_check
 
 
 def fail(message):
@@ -34,9 +34,8 @@ def main():
     parser = argparse.ArgumentParser(description="Judge the figures of a layout.")
     parser.add_argument("flow_dir", type=Path)
     parser.add_argument("nickname")
-    parser.add_argument("--top", required=True, help="top module of the routed netlist")
-    parser.add_argument("--lef", nargs="+", required=True,
-                        help="LEF files that give the pin directions of the cells")
+    parser.add_argument("--check", required=True,
+                        help="command that checks the connections of a netlist given after it")
     options = parser.parse_args()
     reports = options.flow_dir / "reports" / "asap7" / options.nickname / "base"
     logs = options.flow_dir / "logs" / "asap7" / options.nickname / "base"
@@ -86,14 +85,9 @@ def main():
         fail(f"missing {netlist_path}")
     print(f"pnr-report: checking the connections of {netlist_path}", flush=True)
     try:
-        connections = netlist_check.check(netlist_check.parse_netlist(netlist_path),
-                                          netlist_check.read_lef_pins(options.lef),
-                                          options.top)
-    except (netlist_check.NetlistError, OSError, ValueError) as error:
+        check = subprocess.run(shlex.split(options.check) + [str(netlist_path)])
+    except OSError as error:
         fail(f"cannot check {netlist_path}: {error}")
-    for kind, items in connections.items():
-        for item in items[:10]:
-            print(f"    {kind}: {item}")
 
     # Print the figures and judge them
     print(f"{'figure':<28}{'value':>14}")
@@ -102,9 +96,7 @@ def main():
         print(f"{'hold slack ' + name + ' (ps)':<28}{hold:>14.1f}")
     print(f"{'router DRC violations':<28}{drc_count:>14}")
     print(f"{'unrouted nets':<28}{unrouted:>14}")
-    for kind, label in (("undriven", "nets without a driver"), ("floating", "floating cell inputs"),
-                        ("unit pins", "open unit pins"), ("unknown", "unknown cells or pins")):
-        print(f"{label:<28}{len(connections[kind]):>14}")
+    print(f"{'connection check':<28}{'pass' if check.returncode == 0 else 'FAIL':>14}")
     print(f"{'standard cells':<28}{cells:>14}")
     print(f"{'macros':<28}{macros:>14}")
     print(f"{'cell area (um2)':<28}{area:>14.0f}")
@@ -121,9 +113,8 @@ def main():
         problems.append(f"{drc_count} DRC violations")
     if unrouted:
         problems.append(f"{unrouted} unrouted nets")
-    for kind, items in connections.items():
-        if items:
-            problems.append(f"{len(items)} {kind} in the netlist")
+    if check.returncode != 0:
+        problems.append(f"connection check exit {check.returncode}")
     if problems:
         fail(", ".join(problems))
     print("pnr-report: PASS, routed with no DRC violation and no negative slack at WC and BC,"
