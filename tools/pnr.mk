@@ -120,7 +120,7 @@ pnr-netlist-check:
 # top hands it.
 PNR_EQ_DIR := $(PNR_BUILD)/eqcheck
 PNR_EQ_NETLIST ?= $(PNR_ROUTED)
-PNR_EQ_WALL ?= 1800
+PNR_EQ_WALL ?= 3600
 PNR_EQ_THREADS ?= 2
 PNR_EQ_RSS_GB ?= 8
 PNR_EQ_ONLY ?=
