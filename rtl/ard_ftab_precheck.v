@@ -458,9 +458,15 @@ module ard_ftab_precheck #(
 
   // A client's acknowledgment is translated when the entry is proxied and past
   // PROXY_SYN_SENT. A packet one ahead can move it past that state only by a P8, which
-  // writes its own delta, and a host insert one ahead keeps the stored delta.
-  assign translate_base_f4 = cand_entry_f4_fix[`ARD_FE_PXY_LSB] && ctx_f4[C_ACK] &&
-      cand_entry_f4_fix[`ARD_FE_ORIG_LSB] == ctx_f4[C_DIR];
+  // writes its own delta, and a host insert one ahead keeps the stored delta. Both need the
+  // entry live for the operation one ahead. An entry that is not, for example one that an
+  // RST two ahead removed, gives that operation a miss, after which this one either misses
+  // too or finds a fresh entry that is not proxied.
+  wire candidate_live_f4;
+
+  assign candidate_live_f4 = |(key_equal_f4_fix & live_ahead_f4_fix);
+  assign translate_base_f4 = candidate_live_f4 && cand_entry_f4_fix[`ARD_FE_PXY_LSB] &&
+      ctx_f4[C_ACK] && cand_entry_f4_fix[`ARD_FE_ORIG_LSB] == ctx_f4[C_DIR];
   assign translate_pending_f4 =
       cand_entry_f4_fix[`ARD_FE_STATE_LSB+:`ARD_ST_W] == `ARD_ST_PROXY_SYN_SENT;
   assign translated_f4 = translate_base_f4 &&

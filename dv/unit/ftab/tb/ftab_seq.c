@@ -296,6 +296,45 @@ static uint64_t host_at(ftab_gen *g, uint64_t t)
 }
 
 #define DISTANCES 30
+#define REMOVED_PROXIED 6
+
+/* A cookie ACK makes a proxied entry (P2), an RST from C removes it in the
+ * next slot, a host insert makes a fresh entry with the server as
+ * originator, and two SYN+ACKs from C follow in the next port slots. The
+ * first fills its record and sets the server's MAXEND from its own ACK, not
+ * translated, and the second is checked against that MAXEND. */
+static uint64_t removed_proxied(ftab_gen *g, uint64_t c, int flow)
+{
+    ftab_flow *f = &g->flows[flow];
+    ard_flow_key server_key = f->key;
+    ftab_pkt syn;
+    uint32_t isn = (uint32_t)ard_rand_next(&g->rand);
+    uint32_t ack = (uint32_t)ard_rand_next(&g->rand);
+    uint32_t cookie;
+    uint64_t m = host_at(g, c + 2);
+
+    while (round_at(g, m - 2) != m - 2)
+        m = host_at(g, m + 1);
+    memset(&syn, 0, sizeof(syn));
+    cookie = ftab_gen_cookie(g, flow, m - 2, isn, &syn, 0);
+    memcpy(server_key.src, f->key.dst, 16);
+    memcpy(server_key.dst, f->key.src, 16);
+    server_key.sport = f->key.dport;
+    server_key.dport = f->key.sport;
+
+    ftab_gen_segment(g, 0, m - 2, flow, ORIG, ACK, isn + 1, cookie + 1, 0,
+                     NULL, "cookie ACK makes a proxied entry");
+    ftab_gen_segment(g, 1, m - 1, flow, ORIG, RST | ACK, isn + 1, 0, 0, NULL,
+                     "RST from C removes it");
+    ftab_gen_host(g, FTAB_OP_INSERT, flow, &server_key, ARD_ST_SYN_SENT, 1000,
+                  11, m, "insert with the server as originator");
+    ftab_gen_segment(g, 0, m + 1, flow, ORIG, SYN | ACK, isn, ack, 0, NULL,
+                     "SYN+ACK from C sets the server's MAXEND");
+    ftab_gen_segment(g, 1, m + 2, flow, ORIG, SYN | ACK, isn,
+                     ack + 1 + ftab_gen_below(g, 1000), 0, NULL,
+                     "SYN+ACK again, checked against that MAXEND");
+    return m + 60;
+}
 
 static void seq_adjacent(ftab_gen *g)
 {
@@ -304,6 +343,7 @@ static void seq_adjacent(ftab_gen *g)
     int echo[2];
     int both;
     int distance[DISTANCES][2];
+    int removed[REMOVED_PROXIED];
     uint64_t c;
     uint64_t m;
     unsigned i;
@@ -327,6 +367,10 @@ static void seq_adjacent(ftab_gen *g)
         distance[i][1] = new_flow(g, i & 1, ARD_PROTO_TCP);
         flow_rules(g, distance[i][0], ARD_ACT_CREATE, ARD_ACT_CHECK);
         flow_rules(g, distance[i][1], ARD_ACT_CREATE, ARD_ACT_CHECK);
+    }
+    for (i = 0; i < REMOVED_PROXIED; i++) {
+        removed[i] = new_flow(g, i & 1, ARD_PROTO_TCP);
+        flow_rules(g, removed[i], ARD_ACT_PROXY, ARD_ACT_CREATE);
     }
     c = ftab_gen_commit(g, 0, g->start + 3) + 60;
 
@@ -483,6 +527,12 @@ static void seq_adjacent(ftab_gen *g)
         }
         c = second + 60;
     }
+
+    /* Proxied entries removed and inserted again, under a cookie key */
+    ftab_gen_key(g, c, "cookie key");
+    c += 30;
+    for (i = 0; i < REMOVED_PROXIED; i++)
+        c = removed_proxied(g, c, removed[i]);
     ftab_ref_finish(c + 60);
 }
 
