@@ -410,8 +410,14 @@ freely, including the descriptors, a free frame source (a frame may be
 offered in every cycle, with any length, beats and data) and the link
 meter's rate and slack.
 
-The harness ``formal/vline_formal.sv`` drives ``ard_verdict_port`` with
-free beats, verdicts, frames and resets. The checker
+One harness, ``formal/vport_formal.sv``, serves the five runs of the port,
+which are the tasks of ``formal/vport.sby``. Its parameter ``CHECK``
+(``line``, ``ring``, ``merge`` or ``xlate``) chooses the checker and the
+helper assertions of the proof, and every other part of the harness is
+shared.
+
+The line proof drives ``ard_verdict_port`` with free beats, verdicts,
+frames and resets. The checker
 ``ard_verdict_line_chk`` follows one input cycle, with or without a beat,
 chosen freely, to the cycle L later. The unit has no parameter for its
 width or for L, so the proof runs at the real L of 96 and the full 512-bit
@@ -439,7 +445,7 @@ order and none is lost or repeated. The induction uses helper assertions in
 the harness that tie the tracked cycle to its word in the delay-line RAM
 and to each stage behind it, and that keep the rewrite idle.
 
-The harness ``formal/vring_formal.sv`` proves the verdict side. The delay
+The ring proof covers the verdict side. The delay
 line is covered by the proof above, so its read data is cut to free values
 here and its RAM drops out. The checker ``ard_verdict_ring_chk`` follows
 one sequence number, chosen freely, and records the last verdict or
@@ -474,8 +480,7 @@ are free. The two proofs above show that the real line and ring give those
 beats and verdicts. The checkers are bound to every ``ard_verdict_port``
 in simulation from ``rtl/sva/``.
 
-The harness ``formal/vport_formal.sv`` proves the output merge with the
-checker ``ard_verdict_merge_chk``. A beat at the output that did not come
+The merge proof checks the output merge with the checker ``ard_verdict_merge_chk``. A beat at the output that did not come
 from the delay line is a generated beat.
 
 .. list-table::
@@ -501,8 +506,7 @@ never starts inside a frame of the port. The link meter's limit on a
 start is not proved. The unit checker ``ard_verdict_chk`` checks it in
 simulation.
 
-The same harness, with ``XLATE`` set, proves the rewrite with the
-checker ``ard_verdict_xlate_chk``. The checker frames the beats read from
+The translation proof checks the rewrite with the checker ``ard_verdict_xlate_chk``. The checker frames the beats read from
 the delay line on its own, numbers the bytes of each packet from its first
 beat and keeps the verdict looked up at that beat. For every beat it
 builds the expected beat, which differs from the beat read only when the

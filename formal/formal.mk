@@ -16,8 +16,8 @@ FORMAL_PROOFS := \
   ftab_proxy_p2:ftab.sby:proxy_p2 \
   ftab_codes:ftab.sby:codes \
   epoch:epoch.sby:prove \
-  vline:vline.sby:prove \
-  vring:vring.sby:prove \
+  vline:vport.sby:line \
+  vring:vport.sby:ring \
   vmerge:vport.sby:merge \
   vmerge_reach:vport.sby:merge_reach \
   vxlate:vport.sby:xlate \
