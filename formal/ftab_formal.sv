@@ -261,6 +261,16 @@ module ftab_formal #(
     end
   end
 
+  // Give the unit and the reference the held settings with PROXY, and the
+  // reset values without
+  logic [ 3:0] px_adv_wscale;
+  logic [15:0] px_rst_gap;
+  logic [31:0] px_resend;
+
+  assign px_adv_wscale = PROXY ? adv_wscale_reg : 4'd7;
+  assign px_rst_gap    = PROXY ? rst_gap_reg : 16'd450;
+  assign px_resend     = PROXY ? resend_reg : 32'd1000000;
+
   // Cookie result of each operation. The cookie of an ACK is ACK - 1, valid or not once a key
   // is applied and its step is the current or the previous one. A SYN's cookie is free,
   // because the table only passes it on.
@@ -358,10 +368,10 @@ module ftab_formal #(
       .ck_valid     (hop_valid),
       .ck_data      (ck_data),
       .px_adv_mss   (16'd1460),
-      .px_adv_wscale(PROXY ? adv_wscale_reg : 4'd7),
+      .px_adv_wscale(px_adv_wscale),
       .px_mss       (PX_MSS),
-      .px_rst_gap   (PROXY ? rst_gap_reg : 16'd450),
-      .px_resend    (PROXY ? resend_reg : 32'd1000000),
+      .px_rst_gap   (px_rst_gap),
+      .px_resend    (px_resend),
       .init_done    (init_done),
       .vd_valid     (vd_valid),
       .vd_port      (vd_port),
@@ -415,10 +425,10 @@ module ftab_formal #(
       .timeouts     (timeouts_reg),
       .ck_data      (ck_data),
       .px_adv_mss   (16'd1460),
-      .px_adv_wscale(PROXY ? adv_wscale_reg : 4'd7),
+      .px_adv_wscale(px_adv_wscale),
       .px_mss       (PX_MSS),
-      .px_rst_gap   (PROXY ? rst_gap_reg : 16'd450),
-      .px_resend    (PROXY ? resend_reg : 32'd1000000),
+      .px_rst_gap   (px_rst_gap),
+      .px_resend    (px_resend),
       .init_done    (init_done),
       .vd_valid     (vd_valid),
       .vd_port      (vd_port),
