@@ -244,6 +244,30 @@ module ftab_formal #(
     end
   end
 
+  // Keep packets of one port at least three cycles apart, as the unit requires
+  // of its input. The slot rotation already spaces them so, and the assumption
+  // keeps every run within the unit's limit should the slot order change.
+  logic [1:0] port_pkt_now;
+  logic [1:0] port_pkt_d1_reg;
+  logic [1:0] port_pkt_d2_reg;
+
+  assign port_pkt_now = {2{hop_valid && op_kind == `ARD_OP_PKT}} &
+      (`ARD_OPB_PORT(hop_data) ? 2'b10 : 2'b01);
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      port_pkt_d1_reg <= '0;
+      port_pkt_d2_reg <= '0;
+    end else begin
+      port_pkt_d1_reg <= port_pkt_now;
+      port_pkt_d2_reg <= port_pkt_d1_reg;
+    end
+  end
+
+  always_comb begin
+    assume ((port_pkt_now & (port_pkt_d1_reg | port_pkt_d2_reg)) == 2'b00);
+  end
+
   // Hold the proxy settings from reset, and apply a key in a free cycle
   logic [ 3:0] adv_wscale_reg;
   logic [15:0] rst_gap_reg;
