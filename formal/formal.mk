@@ -84,9 +84,11 @@ formal-run-$(1):
 	result=$$$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$(1).log | tail -1); \
 	elapsed=$$$$(sed -n 's/.*summary: Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* (\([0-9]*\)).*/\1/p' \
 	  $(FORMAL_BUILD)/$(1).log | tail -1); \
+	processor=$$$$(sed -n 's/.*summary: Elapsed process time \[H:MM:SS (secs)\]: [0-9:]* (\([0-9]*\)).*/\1/p' \
+	  $(FORMAL_BUILD)/$(1).log | tail -1); \
 	if [ $$$$status -eq 0 ] && [ "$$$$result" = PASS ]; then verdict=pass; \
 	else verdict="FAIL ($$$${result:-no result})"; fi; \
-	line="$$$$verdict, $$$$kind, engine $$$${engine:-none}, $$$${elapsed:-?} s"; \
+	line="$$$$verdict, $$$$kind, engine $$$${engine:-none}, $$$${elapsed:-?} s ($$$${processor:-?} s of processor time)"; \
 	echo "$$$$line" > $(FORMAL_BUILD)/$(1).result; \
 	echo "formal $(1): $$$$line"; \
 	if [ "$$$$verdict" != pass ]; then \
