@@ -9,6 +9,7 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 # Proofs of make formal as name:configuration:task
 FORMAL_PROOFS := \
   ftab_forward:ftab.sby:forward \
+  ftab_forward_proxy:ftab.sby:forward_proxy \
   ftab_keep:ftab.sby:keep \
   ftab_seq:ftab.sby:seq \
   ftab_epoch:ftab.sby:epoch \

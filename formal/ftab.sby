@@ -1,5 +1,6 @@
 [tasks]
 forward
+forward_proxy
 forward7
 keep
 seq
@@ -19,6 +20,10 @@ depth 15
 forward7:
 mode bmc
 depth 17
+--
+forward_proxy:
+mode bmc
+depth 15
 --
 keep:
 mode bmc
@@ -66,6 +71,7 @@ timeout 2400
 [engines]
 forward: smtbmc bitwuzla
 forward7: smtbmc bitwuzla
+forward_proxy: smtbmc bitwuzla
 keep: smtbmc bitwuzla
 seq: smtbmc bitwuzla
 seq7: smtbmc bitwuzla
@@ -90,6 +96,7 @@ keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva
 seq: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 seq7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=5 -G IDLE_COUNT=4
 reach: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
+forward_proxy: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G PROXY=1 -G LAST_ACTION=4 -G SKIP_P2_NEXT=1
 seq_proxy: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G PROXY=1 -G LAST_ACTION=4 -G SKIP_P2_NEXT=1
 proxy_p2: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G PROXY=1 -G LAST_ACTION=4
 codes: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G PROXY=1 -G LAST_ACTION=7 -G SKIP_P2_NEXT=1
@@ -105,6 +112,9 @@ forward: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 forward7: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
 forward7: select -assert-count 5 @kept
 forward7: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
+forward_proxy: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_ard_ftab_chk.a_flags_current n:*u_ard_ftab_chk.a_checks_current n:*u_ard_ftab_chk.a_own_values n:*u_ard_ftab_chk.a_one_writer %u %u %u %u %i
+forward_proxy: select -assert-count 5 @kept
+forward_proxy: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 keep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
 keep: select -assert-count 1 @kept
 keep: chformal -remove t:$check n:*u_seq_chk.* %i
