@@ -323,6 +323,13 @@ stored value and the candidate value of the operation ahead are made
 before it, key equality with the operations ahead is computed early, and
 each bucket carries per-way live bits and a live count.
 
+The unit assumes that two packet operations of one port enter at least
+three cycles apart, as the slot rotation issues them, and its bound
+checker asserts it. The update stage relies on this assumption, because
+a cookie ACK that creates an entry (P2), the server's SYN+ACK (P8) and a
+client's packet of the same flow in three adjacent cycles would give the
+client's packet a delta formed from the DELTA read before the P2.
+
 The hashed operation and its classification reach the flow table 24
 cycles after the slot and wait in ten registers for the operation's
 cookie, which arrives 34 cycles after the slot. From there the operation
@@ -330,8 +337,7 @@ spends ten cycles in the flow table: four stages that take the RAM data,
 forward the writes in flight and precompute, the update stage, and five
 output stages, two more than before the SYN proxy, for the translated
 number, its checksum and the response descriptor. ``ard_ftab`` holds the
-delay registers, the bucket RAMs, the init sweep, the write-back
-registers and their merge, and connects the units below.
+registered timeouts and connects the units below.
 
 .. list-table::
    :header-rows: 1
@@ -339,26 +345,36 @@ registers and their merge, and connects the units below.
    * - Unit
      - Stages
      - Job
+   * - ``ard_ftab_delay``
+     - before entry
+     - Holds the hashed operation and its classification in ten registers
+       until its cookie arrives
    * - ``ard_ftab_ctx``
      - entry to update stage
      - Decodes the operation, relates it to the four operations ahead
        (same key, same side, same bucket, later microsecond) and carries
        its context
    * - ``ard_ftab_fwd``
-     - read to update stage
+     - f1 to f3
      - Merges the writes still in flight into the buckets, ages and flags
        every way (``ard_ftab_look``, ``ard_ftab_fix``), picks the
-       candidate entry and its window sums (``ard_ftab_cand``) and makes
-       every window and age compare (``ard_ftab_cmp``), and those with a
-       proxied acknowledgment (``ard_ftab_xcmp``)
+       candidate entry and its window sums (``ard_ftab_cand``) and
+       subtracts the time from the timeout registers
+   * - ``ard_ftab_precheck``
+     - f4
+     - Takes the write two ahead and makes every window and age compare
+       (``ard_ftab_cmp``), those with a proxied acknowledgment
+       (``ard_ftab_xcmp``), the proxy sums and the live counts
    * - ``ard_ftab_upd``
      - update stage
      - The one-cycle loop with ``ard_state`` and the placement
        (``ard_ftab_place``)
-   * - ``ard_ftab_merge``
-     - write-back
-     - Puts the new entry or the scanner's rewrite into the bucket image
-       after the write-back register, outside the loop
+   * - ``ard_ftab_store``
+     - read and write-back
+     - The bucket RAMs, their init sweep after reset and the write-back
+       registers, with ``ard_ftab_merge``, which puts the new entry or the
+       scanner's rewrite into the bucket image after the write-back
+       register, outside the loop
    * - ``ard_ftab_out``
      - after the update stage
      - Verdict, host result and statistics registers, the entry age, the

@@ -75,6 +75,8 @@ module ard_ftab_chk #(
     input logic [4*WAYS*`ARD_FE_W-1:0] wb_image,
     input logic [          4*WAYS-1:0] wb_way,
     input logic                        wb_scan,
+    input logic [       `ARD_FE_W-1:0] wb_entry,
+    input logic                        wb_flushed,
 
     // REMOVE statistic
     input logic [`ARD_STAT_INC_W-1:0] remove_inc
@@ -419,6 +421,43 @@ module ard_ftab_chk #(
   a_host_latency :
   assert property (@(posedge aclk) !aresetn || hres_valid == host_pipe[LAT-1])
   else $error("ard_ftab: host result not exactly %0d cycles after its operation", LAT);
+
+  // Packet operations of one port enter at least three cycles apart, as the slot rotation
+  // issues them. The update stage relies on it, because a P2, the server's SYN+ACK and a
+  // client's packet of one flow in three adjacent cycles get a wrong translation.
+  logic [1:0] port_pkt_now;
+  logic [1:0] port_pkt_d1;
+  logic [1:0] port_pkt_d2;
+
+  assign port_pkt_now = {2{hop_valid && hop_kind == `ARD_OP_PKT}} & (
+      `ARD_OPB_PORT(hop_data)
+      ? 2'b10 : 2'b01);
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      port_pkt_d1 <= '0;
+      port_pkt_d2 <= '0;
+    end else begin
+      port_pkt_d1 <= port_pkt_now;
+      port_pkt_d2 <= port_pkt_d1;
+    end
+  end
+
+  a_port_spacing :
+  assert property (@(posedge aclk) !aresetn || (port_pkt_now & (port_pkt_d1 | port_pkt_d2)) == 2'b00)
+  else
+    $error(
+        "ard_ftab: two packet operations of port %0d closer than three cycles",
+        `ARD_OPB_PORT(hop_data)
+    );
+
+  // The flush test that the update loop takes from a register matches the entry written
+  // one ahead against the stamps of the operation now in the update stage
+  a_flushed_ahead :
+  assert property (@(posedge aclk) !aresetn || !(u_valid && wb_wen != 4'd0) ||
+                   wb_flushed == (wb_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == u_frule &&
+                                  wb_entry[`ARD_FE_FMARK_LSB] != u_fmark))
+  else $error("ard_ftab: registered flush test of the write one ahead is wrong");
 
   // The microsecond stamps of operations in flight differ by at most one
   logic [LAT-1:0] now_valid_pipe;

@@ -7,10 +7,13 @@ rtl/ard_ftab_fix.v
 rtl/ard_ftab_cand.v
 rtl/ard_ftab_cmp.v
 rtl/ard_ftab_xcmp.v
+rtl/ard_ftab_precheck.v
 rtl/ard_ftab_place.v
 rtl/ard_ftab_upd.v
 rtl/ard_ftab_merge.v
 rtl/ard_ftab_out.v
+rtl/ard_ftab_delay.v
+rtl/ard_ftab_store.v
 rtl/ard_ftab_ctx.v
 rtl/ard_ftab_fwd.v
 rtl/ard_ftab.v
