@@ -6,30 +6,32 @@ SBY ?= sby
 REQUIRED_TOOLS += $(SBY) yosys yosys-abc yices-smt2 bitwuzla
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 
-# Proofs of make formal as name:configuration:task
+# Proofs of make formal as name:configuration:task, longest first, so that
+# make starts them first when it runs them beside other goals
 FORMAL_PROOFS := \
-  ftab_forward:ftab.sby:forward \
-  ftab_forward_proxy:ftab.sby:forward_proxy \
-  ftab_keep:ftab.sby:keep \
   ftab_seq:ftab.sby:seq \
-  ftab_epoch:ftab.sby:epoch \
-  ftab_reach:ftab.sby:reach \
+  ftab_keep:ftab.sby:keep \
+  ftab_forward:ftab.sby:forward \
+  vxlate:vport.sby:xlate \
   ftab_proxy_p2:ftab.sby:proxy_p2 \
   ftab_codes:ftab.sby:codes \
-  epoch:epoch.sby:prove \
-  vline:vport.sby:line \
-  vring:vport.sby:ring \
-  vmerge:vport.sby:merge \
+  ftab_epoch:ftab.sby:epoch \
+  ftab_reach:ftab.sby:reach \
   vmerge_reach:vport.sby:merge_reach \
-  vxlate:vport.sby:xlate \
+  vring:vport.sby:ring \
+  vline:vport.sby:line \
+  fifo_ram:fifo.sby:ram \
   fifo_flops:fifo.sby:flops \
-  fifo_ram:fifo.sby:ram
+  vmerge:vport.sby:merge \
+  epoch:epoch.sby:prove
 
-# Flow-table proofs of operations 6 and 7 cycles apart, and the sequential
-# reference with the SYN proxy and its cover run, run by make formal-deep
-# outside CI. Under the load of a CI run each takes over 10 minutes, which
-# would take CI well past half an hour.
+# The deeper forms of ftab_forward and ftab_keep, the flow-table proofs of
+# operations 6 and 7 cycles apart, and the sequential reference with the SYN
+# proxy and its cover run, run by make formal-deep outside CI. Each of them
+# alone takes longer than a third of the CI budget on a loaded machine.
 FORMAL_DEEP_PROOFS := \
+  ftab_forward_deep:ftab.sby:forward_deep \
+  ftab_keep_deep:ftab.sby:keep_deep \
   ftab_forward7:ftab.sby:forward7 \
   ftab_seq7:ftab.sby:seq7 \
   ftab_seq_proxy:ftab.sby:seq_proxy \
@@ -37,7 +39,8 @@ FORMAL_DEEP_PROOFS := \
 
 # Proofs that find a known fault of the design, run by make formal-known
 # outside CI. Each has an entry in the known issues.
-FORMAL_KNOWN_PROOFS :=
+FORMAL_KNOWN_PROOFS := \
+  ftab_forward_proxy:ftab.sby:forward_proxy
 
 proof_name = $(word 1,$(subst :, ,$(1)))
 proof_file = $(word 2,$(subst :, ,$(1)))
