@@ -244,6 +244,30 @@ module ftab_formal #(
     end
   end
 
+  // Keep packets of one port at least three cycles apart, as the unit requires
+  // of its input. The slot rotation already spaces them so, and the assumption
+  // keeps every run within the unit's limit should the slot order change.
+  logic [1:0] port_pkt_now;
+  logic [1:0] port_pkt_d1_reg;
+  logic [1:0] port_pkt_d2_reg;
+
+  assign port_pkt_now = {2{hop_valid && op_kind == `ARD_OP_PKT}} &
+      (`ARD_OPB_PORT(hop_data) ? 2'b10 : 2'b01);
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      port_pkt_d1_reg <= '0;
+      port_pkt_d2_reg <= '0;
+    end else begin
+      port_pkt_d1_reg <= port_pkt_now;
+      port_pkt_d2_reg <= port_pkt_d1_reg;
+    end
+  end
+
+  always_comb begin
+    assume ((port_pkt_now & (port_pkt_d1_reg | port_pkt_d2_reg)) == 2'b00);
+  end
+
   // Hold the proxy settings from reset, and apply a key in a free cycle
   logic [ 3:0] adv_wscale_reg;
   logic [15:0] rst_gap_reg;
@@ -260,6 +284,16 @@ module ftab_formal #(
       keyed_reg <= 1'b1;
     end
   end
+
+  // Give the unit and the reference the held settings with PROXY, and the
+  // reset values without
+  logic [ 3:0] px_adv_wscale;
+  logic [15:0] px_rst_gap;
+  logic [31:0] px_resend;
+
+  assign px_adv_wscale = PROXY ? adv_wscale_reg : 4'd7;
+  assign px_rst_gap    = PROXY ? rst_gap_reg : 16'd450;
+  assign px_resend     = PROXY ? resend_reg : 32'd1000000;
 
   // Cookie result of each operation. The cookie of an ACK is ACK - 1, valid or not once a key
   // is applied and its step is the current or the previous one. A SYN's cookie is free,
@@ -358,10 +392,10 @@ module ftab_formal #(
       .ck_valid     (hop_valid),
       .ck_data      (ck_data),
       .px_adv_mss   (16'd1460),
-      .px_adv_wscale(PROXY ? adv_wscale_reg : 4'd7),
+      .px_adv_wscale(px_adv_wscale),
       .px_mss       (PX_MSS),
-      .px_rst_gap   (PROXY ? rst_gap_reg : 16'd450),
-      .px_resend    (PROXY ? resend_reg : 32'd1000000),
+      .px_rst_gap   (px_rst_gap),
+      .px_resend    (px_resend),
       .init_done    (init_done),
       .vd_valid     (vd_valid),
       .vd_port      (vd_port),
@@ -415,10 +449,10 @@ module ftab_formal #(
       .timeouts     (timeouts_reg),
       .ck_data      (ck_data),
       .px_adv_mss   (16'd1460),
-      .px_adv_wscale(PROXY ? adv_wscale_reg : 4'd7),
+      .px_adv_wscale(px_adv_wscale),
       .px_mss       (PX_MSS),
-      .px_rst_gap   (PROXY ? rst_gap_reg : 16'd450),
-      .px_resend    (PROXY ? resend_reg : 32'd1000000),
+      .px_rst_gap   (px_rst_gap),
+      .px_resend    (px_resend),
       .init_done    (init_done),
       .vd_valid     (vd_valid),
       .vd_port      (vd_port),
