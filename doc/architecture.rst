@@ -48,7 +48,8 @@ Units
      - Canonical key, side, CRC-32 and CRC-32C, four bucket indices
      - none
    * - ``ard_cookie``
-     - SipHash-2-4 cookies of the SYN proxy, two key slots
+     - SipHash-2-4 cookies of the SYN proxy, two key slots, one operation
+       per cycle
      - flops
    * - ``ard_ftab``
      - Four 1K-bucket by 8-way tables, read-modify-write pipeline with
@@ -58,10 +59,6 @@ Units
      - Verdict order, TCP machine with window checks, UDP and ICMP
        pseudo-states, inside the flow-table update stage
      - none
-   * - ``ard_cookie``
-     - SipHash-2-4 cookies of the SYN proxy, two key slots, one operation
-       per cycle
-     - flops
    * - ``ard_age``
      - 1 us tick, time, scanner index, flush and revalidation bookkeeping
      - flops

@@ -2,18 +2,16 @@ Known issues
 ============
 
 This list holds every test that is known to fail, every missed target,
-every feature not yet built and every weakness found by a test, a probe
-or a reading of the design. A test named under failing tests is run by
-``make test`` and reported, but its failure does not fail the target.
-Each such entry starts with the test name, as it stands in
-``KNOWN_FAIL`` in the Makefile, and gives the reason.
+every check that is waived or left out of CI, and every weakness found by
+a test, a probe or a reading of the design. A test named under failing
+tests is run by ``make test`` and reported, but its failure does not
+fail the target. Each such entry starts with the test name, as it stands
+in ``KNOWN_FAIL`` in the Makefile, and gives the reason.
 
 Failing tests
 -------------
 
-No test is known to fail. ``make tb-proxy-mix-full`` (outside ``make
-test``) found the case of a server's SYN+ACK one slot behind a P2 at
-seed 1 before the adjacent-slot fixes, and it passes at seed 1 since.
+No test is known to fail.
 
 Bounded flow-table proofs
 -------------------------
@@ -106,35 +104,16 @@ with the proxy harness.
 SYN proxy
 ---------
 
-The proxy rows are tested by the directed exchange of the flow-table
-smoke test (``make test-ftab_smoke_full`` and
-``test-ftab_smoke_small``) and by the random traffic of the flow-table
-unit testbench (``test-ftab-unit``, ``test-ftab-quick`` and
-``test-ftab_wrap``). About 30 % of that traffic belongs to 16 proxied
-flows, eight of them in the buckets of 48 other TCP flows, whose rules
-are mostly PROXY from the client and any action from the server and
-change with every commit. The clients send lone SYNs with MSS and
-window-scale options, valid cookie ACKs (some of the time step before),
-damaged, stale and early cookies, retransmitted cookie ACKs with
-PX_RESEND at 1 us, data and RSTs, and the servers send SYN+ACKs with
-right and wrong acknowledgments, data, FINs and RSTs. Host commands,
-commits with and without revalidation and a new cookie key every 3,000
-to 9,000 cycles run beside them. The reference is the model, which also
-gives each slot the cookie result of the cookie unit, and the testbench
-compares every verdict word with its MARK and translation fields, every
-response descriptor, every host result and the proxy statistics.
-
-The sequences ``random`` and ``short`` print how often each proxy row
-was reached and fail when one of P1 to P12 (P5 with and without a
-resend, P12 from either side) or the RST of row 9 never is. Seeds 1 to
-12 of ``short`` and ``reset`` and seeds 1 to 7 of ``random`` pass. In
-these sequences a client sends on its own port and its server on the
+The proxy rows are run by the directed exchange of the flow-table smoke
+test (``make test-ftab_smoke_full`` and ``test-ftab_smoke_small``) and by
+the random traffic of the flow-table unit testbench (``test-ftab-unit``,
+``test-ftab-quick`` and ``test-ftab_wrap``), compared with the model. In
+the random sequences a client sends on its own port and its server on the
 other, the server's SYN+ACK comes at least 24 cycles after the client's
 latest cookie ACK, and a proxied flow stays quiet for 15 cycles after a
 host command on it. ``test-ftab_proxy_free`` drops those limits, so that
-a server's SYN+ACK can follow the client's cookie ACK in the next cycle.
-It found the P2 and P8 case of the proofs above, and it passes since that
-fix (seeds 3, 4, 9, 11 and 12 were run).
+a SYN+ACK can follow the cookie ACK in the next cycle, and it passes at
+seeds 3, 4, 9, 11 and 12.
 
 The flow-table proofs of ``make formal`` were run with the proxy,
 before the flow table's timing changes and the P11 fix, and all passed
@@ -147,200 +126,50 @@ leave ten cycles after an operation enters instead of eight, the same
 depths reach fewer operations than before. The proxy rows are compared with
 a reference by ``ftab_seq_proxy`` (see Bounded flow-table proofs).
 
-The results of ``make pnr`` with the proxy are given in the sections on
-the layout and the equivalence at reduced size below.
+One case of operations of one flow in adjacent cycles is handled wrongly
+by the update stage. When a P2, the server's SYN+ACK (P8) and a client's
+packet follow each other in three adjacent cycles, the client's packet
+translates its acknowledgment with a delta made from the DELTA read
+before the P2 instead of from the cookie. The slot rotation never puts
+three packets of the ports in a row, and the server cannot answer before
+the SYN to it has left, so only a harness that issues operations freely
+reaches the case. A P2 and P8 in adjacent cycles, or with one cycle
+between them, are handled as a sequential table would, and the smoke test
+covers both.
 
-Under the SYN flood of ``tb_proxy_load`` almost every cookie is dropped
-at the full queue of ``m_axis1``, as the specification requires. Port 1
-sends its frames back to back at line rate in both phases of the test,
-so its forwarded frames hold the whole link of ``m_axis1``, and the link
-meter does not drain once the cookies have filled it to LINK_SLACK. The
-first 18 cookies fill the slack of 1,536 bytes. The reset value of
-LINK_RATE (0x1BC7) drains 0.0016 % more slowly than 100 Gb/s, so under
-full traffic the meter creeps up by about one byte in 2,300 cycles. The
-proxy can therefore answer a flood only with the spare time of the
-reverse link. For each phase of port 1, the table gives the SYNs that
-entered while it ran and the cookies that left in the same span shifted
-by L, at seed 1.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - Traffic on port 1
-     - SYNs on port 0
-     - Cookies sent
-   * - ``test-tb_proxy_load``
-     - 60-byte frames at 148.8 Mpps
-     - 3,000
-     - 18 (0.60 %)
-   * -
-     - Mixed sizes at line rate
-     - 24,049
-     - 0
-   * - ``tb-proxy-load-full``
-     - 60-byte frames at 148.8 Mpps
-     - 25,000
-     - 18 (0.07 %)
-   * -
-     - Mixed sizes at line rate
-     - 197,656
-     - 0
-
-In both runs the 8 cookies left in the queue went out after port 1
-stopped. A phase with spare time on the reverse link, in which cookies
-would leave in numbers, is not part of the test.
-
-One case of operations of one flow in adjacent cycles is known to be
-handled wrongly by the update stage. When a P2, the server's SYN+ACK
-(P8) and a client's packet follow each other in three adjacent cycles,
-the client's packet translates its acknowledgment with the delta that
-the P8 would have made from the DELTA read before the P2, instead of the
-one made from the cookie. The slot rotation never puts three packets in
-a row, and the server cannot answer before the SYN to it has left, so
-this is reached only by a harness that issues operations freely. The
-same P2 and P8 in adjacent cycles, or with one cycle between them, are
-handled as a sequential table would, and the smoke test covers both.
-
-Mutant m17
-----------
-
-The equivalence proof of mutant row m17 (``make mutants-prove``) fails
-since the label boundaries are compared in 32-bit chunks as the node
-leaves its RAM. The fault (the reset value of a level's bank bit, which
-is read only with its valid bit) is unchanged, but eqy leaves 3 of 128
-partitions of the RAM word (``node_next`` of levels 2 to 4) unproved,
-and two reworked configurations did not finish within 11 and 21
-minutes. The row is waived with that reason, the only waiver of the
-table.
+Under the SYN flood of ``test-tb_proxy_load`` almost every cookie is
+dropped at the full queue of ``m_axis1``, as the specification requires.
+Port 1 sends its frames back to back at line rate, so its forwarded
+frames hold the whole link, and the link meter does not drain once the
+first 18 cookies have filled the 1,536 bytes of LINK_SLACK. The reset
+value of LINK_RATE (0x1BC7) drains 0.0016 % more slowly than 100 Gb/s, so
+under full traffic the meter creeps up by about one byte in 2,300 cycles.
+At seed 1 the test sent 18 cookies for 3,000 SYNs (0.60 %) while port 1
+sent 60-byte frames and none for 24,049 SYNs while it sent mixed sizes,
+and ``make tb-proxy-load-full`` sent 18 for 25,000 and none for 197,656.
+The 8 cookies left in the queue went out after port 1 stopped. A phase
+with spare time on the reverse link is not part of the test.
 
 Missed targets
 --------------
 
-``make synth`` with the SYN proxy met 450 MHz only on its fifth run, on
-this revision, with +56.1 ps and no failing endpoint (1,758,700 cells,
-2.65 mm2, 3,640 RAM macros). Every run was built 100 ps inside the clock
-and reported against the SDC. The margin is thin and moves by up to
-about 100 ps with changes elsewhere, as the last two runs show: they
-differ only by the action-code fix in the flow table's context stage
-and by moving two adder functions into a shared header, and the worst
-path moved from the update loop of the flow table at -24.1 ps to the
-cookie unit at +56.1 ps.
+``make syn-ftab``, which synthesizes the flow table alone at 2,220 ps,
+misses with the SYN proxy. Its last run missed by 128.2 ps over 102
+endpoints (-8.46 ns in total) and its best, on an intermediate revision,
+by 88.2 ps over 11 endpoints. The worst paths are the limit at the scale
+one ahead plus the stored delta against MAXEND (``ack_limit_f4`` to
+``maxend_grows_xs_u[3]``, -128.2 ps), the update loop from the flush mark
+of the entry written one ahead through the liveness correction, the hit
+and the state machine to the window records of the new entry (-120.1 ps
+over 95 endpoints in ``wb_entry`` and ``wb_live_at``), and ``wb_updated``
+through the write two ahead to ``check_4_xs_u`` (-94.4 ps). Synthesis is
+deterministic on one RTL, but its results move by some 150 ps with small
+changes elsewhere. The run has not been repeated since the action-code
+fix changed the context stage. In the whole design (``make synth``) the
+flow table meets with +118.2 ps.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Revision
-     - Worst setup slack
-     - Total negative slack
-     - Failing endpoints
-     - Worst path
-   * - Proxy added
-     - -114.1 ps
-     - -149.3 ps
-     - 2
-     - ``translated_u`` into ``maxend_grows_x1_u`` (flow table)
-   * - Flow table's window checks reworked
-     - -93.4 ps
-     - -265.8 ps
-     - 6
-     - bucket RAM row select into ``age_ahead_f2`` (flow table), and one
-       64-bit add of a cookie half round (-10.9 ps)
-   * - Adjacent-slot fixes, flow-table, cookie and merge timing changes
-     - -55.8 ps
-     - -59.9 ps
-     - 2
-     - the link meter loop of an output (``meter_reg`` into itself)
-   * - The meter's low-half add as a prefix network
-     - -24.1 ps
-     - -121.9 ps
-     - 7
-     - ``merge_way_reg`` into ``wb_entry`` (flow table's update loop)
-   * - This revision
-     - +56.1 ps
-     - 0
-     - 0
-     - one half round of the cookie unit; the flow table at +118.2 ps and
-       the link meter at +139.1 ps
-
-The cookie unit alone (``make syn-cookie``) meets by 231.0 ps and the
-output merge alone (``make syn-verdict``) by 325.6 ps, so the whole
-design runs these units far closer to the clock than their own runs.
-
-``make syn-ftab``, which synthesizes the flow table alone with the same
-options at 2,220 ps, misses on the revision that adds the SYN proxy. Its
-first run missed by 216.0 ps over 14 endpoints, in the window checks
-made with a translated acknowledgment (``maxend_grows_x1_u`` and
-``maxend_grows_xs_u``) and in the limit plus the delta of a P8 one
-ahead (``ack_limit_x1_u``). Three attempts to fix those paths followed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Revision
-     - Worst setup slack
-     - Total negative slack
-     - Failing endpoints
-   * - Zero test of the limit sum without a carry chain, stored delta and
-       scale picked after the compares and adds
-     - -149.7 ps
-     - -2.88 ns
-     - 81
-   * - 16-bit halves of the delta adds and the registered limit of the
-       operation one ahead
-     - -267.3 ps
-     - -5.73 ns
-     - 258
-   * - Adjacent-slot fixes, time since SENT formed a stage early, candidate
-       DELTA and SENT taken from registers, valid bits of the loop merged
-       from their own registers, split output adds
-     - -128.2 ps
-     - -8.46 ns
-     - 102
-
-That revision clears the paths that the previous run named: the resend
-compare (``rel_f4`` to ``resend_due_u``), the write-back merge select
-into ``wb_live_at``, ``wb_entry`` and the response registers, and the
-candidate's DELTA into ``new_delta_f4`` and ``ack_stored_f4``. Its run
-misses on these paths:
-
-* ``ack_limit_f4`` to ``maxend_grows_xs_u[3]`` (-128.2 ps, 5 endpoints),
-  the limit at the scale one ahead plus the stored delta against MAXEND.
-  Adding that limit and the delta a stage early was tried twice, and the
-  add then missed by 62.9 ps and 112.7 ps in the earlier stage, because
-  the scale one ahead and a SYN's zero scale pick the limit late in it.
-* The update loop (-120.1 ps, 95 endpoints in ``wb_entry`` and
-  ``wb_live_at``), from the flush mark of the entry written one ahead
-  (``wb_entry[304]``) through the liveness correction, the hit and the
-  state machine to the window records of the new entry. The loop itself
-  did not change, and it met with +26.4 ps in one intermediate run.
-* ``wb_updated`` through the write two ahead to ``check_4_xs_u``
-  (-94.4 ps, 2 endpoints).
-
-Synthesis is deterministic on one RTL (two runs of that revision gave the
-same figures), but its results move by some 150 ps with small changes
-elsewhere. Over the six runs of that revision and the intermediate ones
-the worst slack lay between -328.5 ps and -88.2 ps. The best (-88.2 ps,
--0.41 ns over 11 endpoints) came from an intermediate revision, whose
-remaining paths were then fixed, while the unchanged loop moved from
-+26.4 ps to -120.1 ps. Synthesis took its own estimate as met in every
-run, and it trades spare time for area against that estimate, so many
-adds near the limit are built as ripple chains.
-The action-code fix that followed changes the flow table's context
-stage, and ``make syn-ftab`` was not rerun after it. In the whole design
-(``make synth``, above) the flow table's worst paths are those of the
-update loop.
-Before the proxy the unit missed by 142.3 ps over 59 endpoints on paths
-into ``end_limit_f4`` and ``ack_limit_f4``, and its best run met with
-+22.3 ps, after the flow table was split.
-
-The parser and the label search meet the clock alone (``make
-syn-parse``, +222.5 ps, and ``make syn-label``, +358.1 ps).
-
-The collision target (fewer than 1 in 1,000 inserts falling back at 85 %
-occupancy) is met in the model at full scale (``make model-placement``)
-and on the RTL by ``make tb-churn`` (100,000 inserts at 85 %), which runs
-outside ``make test`` because it takes about 460,000 cycles.
+The layout at reduced size and the equivalence of its netlists are
+missed as well, as described in the two sections below.
 
 Layout at reduced size
 ----------------------
@@ -495,8 +324,49 @@ one-node label RAM of level 1, and unknown constants), where the
 checker lets any value of the netlist pass, so a pass says nothing about
 those bits.
 
+Waived mutant rows
+------------------
+
+Two rows of the mutation table are waived, the most that the flow
+allows.
+
+m17
+   The row changes the reset value of a label level's bank bit, which is
+   read only with its valid bit, and reset clears that. Since the label
+   boundaries are compared in 32-bit chunks as the node leaves its RAM,
+   eqy leaves 3 of 128 partitions of the RAM word (``node_next`` of
+   levels 2 to 4) unproved, so ``make mutants-prove`` fails on it.
+
+m47
+   The row lowers the start limit of the link meter by 1/256 byte, so a
+   generated frame starts a cycle later only when the meter stands
+   exactly that far below LINK_SLACK. The specification gives the
+   conditions that a start needs but no cycle by which a waiting frame
+   must start, so no test written from it can fail the fault, and the
+   fault is not equivalent either.
+
 Weaknesses
 ----------
+
+Runs outside CI
+   The long runs ``make tb-rate-full``, ``tb-proxy-load-full``,
+   ``tb-proxy-mix-full`` (48 minutes at seed 1) and ``tb-churn`` (about
+   460,000 cycles) and the deeper proofs of ``make formal-deep`` run by
+   hand, because each would take CI past its half hour. ``make test``
+   runs shorter forms of the first three and the collision target is
+   checked in CI by ``make test-model_placement`` only.
+
+Synthesis margins
+   ``make synth`` meets the 2,222 ps clock with +56.1 ps, in one half
+   round of the cookie unit, with the flow table at +118.2 ps and the
+   link meter at +139.1 ps. The margin moves by up to about 100 ps with
+   changes of the RTL elsewhere. Synthesis builds the whole design 100 ps
+   inside the clock and reports the slack against the constraints,
+   because it trades spare time for area until its own estimate is just
+   met and leaves some fan-out trees to layout, which its reports time up
+   to about 120 ps later. The cookie unit alone (``make syn-cookie``)
+   meets by 231.0 ps and the output merge alone (``make syn-verdict``) by
+   325.6 ps.
 
 Table fills
    A table-window fill writes about one entry every three cycles, so a
@@ -508,10 +378,10 @@ SYN proxy captures
    come from the generator's own SipHash-2-4 and frame builder, and the
    dry run (``make test-proxy_dryrun``) matches them with the model's.
    The time step T stays 0 in every test, because a step lasts about 67
-   seconds, so the step wrap from 63 to 0 is reached only through
-   cookies made for step 63 and stale steps 1 and 2. A reset with
-   generated frames still queued is not run, since the runner waits for
-   every predicted frame before a reset.
+   seconds, so the step wrap from 63 to 0 is reached only through cookies
+   made for step 63 and stale steps 1 and 2. A reset with generated
+   frames still queued is not run, since the runner waits for every
+   predicted frame before a reset.
 
 Link meter ceiling
    The link meter register holds the drained level and saturates at
@@ -524,10 +394,10 @@ Link meter ceiling
 
 Random proxy mix
    ``tb_proxy_mix`` applies keys, commits and changes LINK_SLACK only
-   with no packet in flight, because the specification lets each of
-   them act anywhere within its write, so packets that meet them in
-   flight are left to the directed proxy tests. At the seeds run no generated
-   frame was dropped (GEN_DROP 0), so the merge's full queue is left to
+   with no packet in flight, because the specification lets each of them
+   act anywhere within its write, so packets that meet them in flight are
+   left to the directed proxy tests. At the seeds run no generated frame
+   was dropped (GEN_DROP 0), so the merge's full queue is left to
    ``tb_proxy_load``. The clients take their next step from the model's
    verdicts, so the test finds a difference between the design and the
    model but not a fault that both share.
@@ -536,67 +406,51 @@ Byte counts
    The per-packet byte count that feeds the per-rule counters is 32 bits
    wide, so a frame of 4 GiB or more adds its length modulo 2^32, as the
    specification states. ``test-tb_bigframe`` counts frames just over
-   16 MiB exactly, but no test sends a frame of 4 GiB or more, which
-   would take about 67 million cycles.
+   16 MiB exactly, but no test sends a frame of 4 GiB or more, which would
+   take about 67 million cycles.
 
 Label RAM reads past the end
-   The structural check warns that the label node RAMs, whose depths
-   (1, 9, 81 and 729) are not powers of two, can be read past their end.
-   The design never does so in operation, and a bound checker asserts
-   the address range after the first edge.
+   The structural check warns that the label node RAMs, whose depths (1,
+   9, 81 and 729) are not powers of two, can be read past their end. The
+   design never does so in operation, and a bound checker asserts the
+   address range after the first edge.
 
 Small flow-table configurations
    The flow table can be built with one or two tables for the formal
    proofs. Those builds have been run only in a copy of the smoke
    testbench given a ``TABLES`` parameter, with the bound checker on,
-   which raised no assertion. The smoke test does not pass there,
-   because several of its directed cases expect an insert where the
-   smaller table is already full.
+   which raised no assertion. The smoke test does not pass there, because
+   several of its directed cases expect an insert where the smaller table
+   is already full.
 
 Checkers under random start values
-   Verilator 5.052 fails an assertion of the form
-   ``(a |-> b) and (c |-> d)`` under ``disable iff`` at the first edge
-   when the flops start from random values. The checkers avoid that form.
+   Verilator 5.052 fails an assertion of the form ``(a |-> b) and (c |->
+   d)`` under ``disable iff`` at the first edge when the flops start from
+   random values. The checkers avoid that form.
 
 Reference model
    The model cannot predict which log records the log FIFO discards, so
    statistics are compared only after traffic has drained, LOG_DROP is
    compared with the records that never came, and ``tb_overrun`` leaves
    the LOG_OVERFLOW interrupt out of its interrupt compares. The time of
-   INIT_DONE and of the first scanner step are settings of the model,
-   and tests rely only on bounds for them.
+   INIT_DONE and of the first scanner step are settings of the model, and
+   tests rely only on bounds for them.
 
 Salt bits held at a constant
-   A hash salt bit that a netlist holds at a constant adds a constant to
-   the salted sum, which moves every bucket of a table by the same
-   amount. Placement, collisions and verdicts stay as they were, so no
-   simulation sees it. With ``hash_salt0`` bit 3 of ``u_hash`` tied to 0
-   in the synthesized netlist, ``make pnr-sim-smoke`` (salts all ones,
-   200 and 400 SYNs) passed, where a change of the collision statistics
-   or of a verdict was hoped for. The unit equivalence proofs and the
-   connection check of ``make pnr-report`` are what catch such a fault in
-   a netlist. A salt bit with no driver is caught by the salted smoke run.
+   A hash salt bit that a netlist holds at a constant moves every bucket
+   of a table by the same amount, so placement, collisions and verdicts
+   stay as they were and no simulation sees it. With ``hash_salt0`` bit 3
+   of ``u_hash`` tied to 0 in the synthesized netlist, ``make
+   pnr-sim-smoke`` passed. The unit equivalence proofs and the connection
+   check of ``make pnr-report`` catch such a fault, and the salted smoke
+   run catches a salt bit with no driver.
 
 Time wrap
    The microsecond time wraps every 2^32 us (about 71.6 minutes), which
    no test reaches from reset. The flow-table unit testbench starts the
-   time shortly before the wrap instead, and ``test-ftab_wrap`` checks
-   the flow table, the state machine and the scanner across it against
-   the model. The top-level tests still start at time 0, so the slot
-   stamps, the TIME register and the log record times are not run across
-   the wrap. Timeouts longer than 3,000 us are checked across the wrap
-   only for staying live, because their expiry lies beyond any
-   simulation.
-
-Synthesis margins
-   ``make synth`` met the 2,222 ps clock at the slow corner on release
-   1.0 with +20.5 ps, in the flow table's age stage. Synthesis builds
-   the whole design 100 ps inside the clock and reports the slack against
-   the constraints, because it trades spare time for area until its own
-   estimate is just met and then leaves some fan-out trees to layout, which
-   its reports time up to about 120 ps later. Built to the constraints
-   alone, the worst slack moved between +51.5 ps and -118.6 ps with changes
-   of the RTL in other units (the last revision built that way missed by
-   118.6 ps over 166 endpoints in the per-rule counters and the flow
-   table's update loop). The margin at the clock is therefore thin, and a
-   change of the RTL anywhere can move it by some 100 ps.
+   time shortly before the wrap instead, and ``test-ftab_wrap`` checks the
+   flow table, the state machine and the scanner across it against the
+   model. The top-level tests start at time 0, so the slot stamps, the
+   TIME register and the log record times are not run across the wrap.
+   Timeouts longer than 3,000 us are checked across the wrap only for
+   staying live, because their expiry lies beyond any simulation.
