@@ -22,30 +22,26 @@ UNIT_TESTS = {
     "age": "test-ftab_age", "cookie": "test-cookie", "resp": "test-resp",
 }
 
-# Lines of the output merge and link meter in the port, and of the proxy
-# rows in the state machine
+# Parts drawn on their own: unit, (file pattern, line pattern or None) pairs,
+# rows and test
 MERGE_LINES = (r"\b(gen_\w+|meter_\w+|free_one|free_two|open_reg|start_bytes|other_bytes|"
                r"start_step|other_step|start_limit|other_limit|step_next|limit_next|frame_\w+)\b")
 PROXY_LINES = r"(?i)proxy|pxy|px_|cookie|resend|p5_|desc_|xlate|lone_syn_tcp"
-
-# Parts drawn on their own, each up to its row count, half of them control
-# lines: unit, (file name pattern, line pattern or None for every line)
-# pairs, rows and test
 PARTS = {
     "cookie": ("cookie", [(r"ard_cookie(_\w+)?\.v", None)], 4, "test-cookie"),
     "resp": ("resp", [(r"ard_resp(_\w+)?\.v", None)], 4, "test-resp"),
     "merge": ("verdict", [(r"ard_verdict_gen\.v", None), (r"ard_verdict_port\.v", MERGE_LINES)], 4,
               "test-vdgen"),
-    "proxy": ("state", [(r"ard_state\.v", PROXY_LINES)], 4, "test-ftab_smoke_full"),
+    "proxy": ("state", [(r"ard_state\.v", PROXY_LINES)], 4, "test-ftab-quick"),
 }
 
 # Units that must hold at least one row
 REQUIRED_UNITS = ["parse", "rfc", "ftab"]
 
+# Operators in the order of the choice, and the name parts of control
+# assignments
 OPERATORS = ["equality", "relational", "logical", "bitwise", "arithmetic",
              "negation", "ternary", "constant", "index", "drop-term", "stuck"]
-
-# Name parts that make an assignment target control logic
 CONTROL_WORDS = {"state", "st", "valid", "vld", "ready", "rdy", "en", "wen",
                  "ren", "we", "re", "enable", "sel", "select", "take",
                  "push", "pop", "grant", "accept"}
@@ -58,7 +54,6 @@ TOKEN = re.compile(r"""
   | (?P<ident>[A-Za-z_][\w$]*|\$\w+)
   | (?P<op>===|!==|<<<|>>>|==|!=|<=|>=|&&|\|\||<<|>>|~&|~\||~\^|\^~|\+:|-:|\*\*|[^\w\s])
 """, re.VERBOSE)
-
 SKIPPED = re.compile(r"(`(include|define|undef|ifdef|ifndef|elsif|else|endif|timescale|"
                      r"default_nettype|resetall)|function|task|for|always|initial|generate|"
                      r"end(case|module|generate|function|task))\b|default\s*:\s*$")
@@ -77,17 +72,12 @@ def log(message):
     print(f"draw: {message}", flush=True)
 
 
-def tokenize(text, offset):
-    return [(match.lastgroup, match.group(), offset + match.start(), offset + match.end())
-            for match in TOKEN.finditer(text) if match.lastgroup != "space"]
-
-
 def depth(text):
     return sum((char in "([{") - (char in ")]}") for char in text)
 
 
 def assignment_at(text):
-    """Position and length of the assignment operator outside brackets."""
+    """Position and length of the first assignment operator outside brackets."""
     level = 0
     for index, char in enumerate(text):
         level += (char in "([{") - (char in ")]}")
@@ -101,17 +91,8 @@ def assignment_at(text):
     return None
 
 
-def is_control(target):
-    words = set(re.split(r"[^a-z0-9]+|_+", target.lower()))
-    return bool((words - {"reg", "next", "q", "d"}) & CONTROL_WORDS)
-
-
-def scan_file(path):
-    """Eligible lines of one file, each with the span of text that may change."""
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    code = [re.sub(r"//.*", "", text) for text in lines]
-    one_bit = set()
+def one_bit_names(code):
+    names = set()
     for match in re.finditer(r"\b(input|output|inout|wire|reg)\b([^;=)]*)", " ".join(code)):
         ranged = False
         for index, piece in enumerate(match.group(2).split(",")):
@@ -119,7 +100,16 @@ def scan_file(path):
                 ranged = "[" in piece
             name = re.search(r"([A-Za-z_]\w*)\s*$", piece)
             if name and not ranged:
-                one_bit.add(name.group(1))
+                names.add(name.group(1))
+    return names
+
+
+def scan_file(path):
+    """Eligible lines of one file, each with the span of text that may change."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    code = [re.sub(r"//.*", "", text) for text in lines]
+    one_bit = one_bit_names(code)
     eligible = []
     skip = False
     pending = None
@@ -128,14 +118,11 @@ def scan_file(path):
         start = len(text) - len(text.lstrip())
 
         # Skip headers, declarations and instances to their semicolon
-        if skip:
-            skip = not stripped.endswith(";")
-            continue
-        if DECLARATION.match(stripped) or INSTANCE.match(stripped):
+        if skip or DECLARATION.match(stripped) or INSTANCE.match(stripped):
             skip = not stripped.endswith(";")
             continue
 
-        # A statement or condition that goes on from the line above
+        # Continue a statement or condition from the line above
         if pending is not None:
             pending["depth"] += depth(stripped)
             eligible.append(dict(pending, number=number, region=(start, len(text)), single=False))
@@ -150,27 +137,28 @@ def scan_file(path):
         if not rest or SKIPPED.match(rest):
             continue
 
-        # Branch conditions and case selectors
+        # Take branch conditions and case selectors
         condition = re.match(r"(if|case|casez|casex)\s*\(", rest)
         if condition:
             column = rest_start + condition.end()
             level = depth(text[column - 1:])
             close = len(text) if level > 0 else column - 1 + max(
                 index for index, char in enumerate(text[column - 1:]) if char == ")")
-            eligible.append({"number": number, "kind": "condition", "control": True,
-                             "target": "", "region": (column, close), "single": True})
+            line = {"kind": "condition", "control": True, "target": ""}
+            eligible.append(dict(line, number=number, region=(column, close), single=True))
             if level > 0:
-                pending = {"kind": "condition", "control": True, "target": "", "depth": level}
+                pending = dict(line, depth=level)
             continue
 
-        # Assignments, continuous and procedural
+        # Take assignments, continuous and procedural
         head = re.match(r"(assign\s+|(wire|reg)\b\s*(signed\s*)?(\[[^\]]*\]\s*)?)?", rest)
         body_start = rest_start + head.end()
         found = assignment_at(text[body_start:])
         if found is None:
             continue
         target = text[body_start:body_start + found[0]].strip()
-        line = {"number": number, "kind": "assignment", "control": is_control(target),
+        words = set(re.split(r"[^a-z0-9]+|_+", target.lower())) - {"reg", "next", "q", "d"}
+        line = {"number": number, "kind": "assignment", "control": bool(words & CONTROL_WORDS),
                 "target": target, "region": (body_start + sum(found), len(text)),
                 "single": rest.endswith(";")}
         eligible.append(line)
@@ -198,13 +186,14 @@ def candidates(line):
     """Every fault that the operators can make on a line, as (operator, text)."""
     text = line["text"]
     start, end = line["region"]
-    tokens = tokenize(text[start:end], start)
+    tokens = [(match.lastgroup, match.group(), start + match.start(), start + match.end())
+              for match in TOKEN.finditer(text[start:end]) if match.lastgroup != "space"]
     found = []
 
     def replace(begin, finish, new):
         return text[:begin] + new + text[finish:]
 
-    # Operators and constants outside bit selects and replication counts
+    # Change operators and constants outside bit selects and replication counts
     bracket = 0
     for position, (kind, value, begin, finish) in enumerate(tokens):
         previous = tokens[position - 1] if position else ("", "", 0, 0)
@@ -232,8 +221,7 @@ def candidates(line):
                 and following[0][0] == "ident":
             last = following[0]
             if len(following) == 2 and following[1][1] == "[":
-                close = next((token for token in tokens[position + 2:] if token[1] == "]"), None)
-                last = close or last
+                last = next((token for token in tokens[position + 2:] if token[1] == "]"), last)
             after = tokens[tokens.index(last) + 1:tokens.index(last) + 2]
             if not after or after[0][1] in ");,}?:":
                 found.append(("drop-term", replace(previous[3], last[3], "")))
@@ -268,9 +256,8 @@ def candidates(line):
     # Hold a one-bit signal at a constant
     if line["one_bit"] and line["single"]:
         body = text[start:end].strip().rstrip(";").strip()
-        for constant in ("1'b0", "1'b1"):
-            if body != constant:
-                found.append(("stuck", replace(start, end, f" {constant};")))
+        found += [("stuck", replace(start, end, f" {constant};"))
+                  for constant in ("1'b0", "1'b1") if body != constant]
     return [(operator, new) for operator, new in found if new != text]
 
 
@@ -289,16 +276,52 @@ def shuffle(keys, seed, scratch):
                           capture_output=True, text=True, check=True).stdout.split()
 
 
+def linter(options):
+    """A check that a one-line change adds no lint message to its unchanged module."""
+    tree = os.path.join(options.scratch, "tree")
+    shutil.copytree("rtl", os.path.join(tree, "rtl"))
+    baseline = {}
+
+    def messages(relative):
+        result = subprocess.run(
+            [options.verilator, "--lint-only", "-Wno-fatal", "-Irtl", "--top-module",
+             os.path.splitext(os.path.basename(relative))[0], "rtl/lint_waivers.vlt",
+             "-f", options.file_list], cwd=tree, capture_output=True, text=True)
+        found = {text for text in result.stderr.splitlines()
+                 if text.startswith(("%Warning", "%Error")) and "Exiting due to" not in text}
+        return found or ({f"exit status {result.returncode}"} if result.returncode else set())
+
+    def clean(line, new):
+        relative = line["file"]
+        if relative not in baseline:
+            baseline[relative] = messages(relative)
+            errors = [text for text in baseline[relative] if not text.startswith("%Warning")]
+            if errors:
+                raise SystemExit(f"draw: the unchanged {relative} does not lint: {errors[0]}")
+        copy = os.path.join(tree, relative)
+        with open(copy) as handle:
+            original = handle.read()
+        lines = original.split("\n")
+        lines[line["number"] - 1] = new
+        with open(copy, "w") as handle:
+            handle.write("\n".join(lines))
+        try:
+            return messages(relative) <= baseline[relative]
+        finally:
+            with open(copy, "w") as handle:
+                handle.write(original)
+    return clean
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults.")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--count", type=int, default=30, help="rows after the draw")
+    parser.add_argument("--count", type=int, default=30, help="rows of the main draw")
     parser.add_argument("--seed", default="ardabil-mutants-1")
     parser.add_argument("--scratch", default="build/mutants/draw")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--file-list", default="rtl/ard_top.f")
-    parser.add_argument("--parts", nargs="*", default=list(PARTS), choices=list(PARTS),
-                        help="parts drawn on their own")
+    parser.add_argument("--parts", nargs="*", default=list(PARTS), choices=list(PARTS))
     options = parser.parse_args()
     rows = read_rows(options.table)
     log(f"{len(rows)} rows in {options.table}")
@@ -313,60 +336,14 @@ def main():
                                 options=candidates(line))
                     if line["options"]:
                         pool[line["key"]] = line
-    pool_units = {line["file"]: line["unit"] for line in pool.values()}
-    control = [key for key, line in pool.items() if line["control"]]
-    data = [key for key, line in pool.items() if not line["control"]]
-    log(f"{len(pool)} eligible lines, {len(control)} control and {len(data)} datapath")
-
-    # Lint each fault in a scratch copy of the RTL, against the unchanged module
+    log(f"{len(pool)} eligible lines, {sum(line['control'] for line in pool.values())} control "
+        f"and {sum(not line['control'] for line in pool.values())} datapath")
     shutil.rmtree(options.scratch, ignore_errors=True)
-    shutil.copytree("rtl", os.path.join(options.scratch, "tree", "rtl"))
-    baseline = {}
-
-    def file_list(relative):
-        """The top's file list, or the unit's own where the top does not name the file."""
-        with open(options.file_list) as handle:
-            if relative in handle.read().split():
-                return options.file_list
-        unit = pool_units.get(relative)
-        own = f"rtl/ard_{unit}.f"
-        if unit and os.path.exists(own):
-            return own
-        raise SystemExit(f"draw: no file list names {relative}")
-
-    def lint(relative):
-        module = os.path.splitext(os.path.basename(relative))[0]
-        result = subprocess.run(
-            [options.verilator, "--lint-only", "-Wno-fatal", "-Irtl", "--top-module", module,
-             "rtl/lint_waivers.vlt", "-f", file_list(relative)],
-            cwd=os.path.join(options.scratch, "tree"), capture_output=True, text=True)
-        messages = {text for text in result.stderr.splitlines()
-                    if text.startswith(("%Warning", "%Error")) and "Exiting due to" not in text}
-        return messages or ({f"exit status {result.returncode}"} if result.returncode else set())
-
-    def lints_clean(line, new):
-        if line["file"] not in baseline:
-            baseline[line["file"]] = lint(line["file"])
-            errors = [text for text in baseline[line["file"]] if not text.startswith("%Warning")]
-            if errors:
-                raise SystemExit(f"draw: the unchanged {line['file']} does not lint: {errors[0]}")
-        copy = os.path.join(options.scratch, "tree", line["file"])
-        with open(copy) as handle:
-            original = handle.read()
-        lines = original.split("\n")
-        lines[line["number"] - 1] = new
-        with open(copy, "w") as handle:
-            handle.write("\n".join(lines))
-        try:
-            return lint(line["file"]) <= baseline[line["file"]]
-        finally:
-            with open(copy, "w") as handle:
-                handle.write(original)
-
-    # Choose the operator, then the place, by a hash of the seed and the line
+    lints_clean = linter(options)
     used = {(row["file"], row["old"]) for row in rows}
     added = []
 
+    # Pick the operator, then the place, by a hash of the seed and the line
     def add(line, draw, test):
         by_operator = {}
         for operator, new in line["options"]:
@@ -396,37 +373,44 @@ def main():
         log(f"{line['key']}: no fault lints clean, line skipped")
         return False
 
-    def draw_from(keys, want, draw, test=None):
-        taken = 0
-        for key in shuffle(keys, options.seed, options.scratch):
-            if taken == want:
-                break
-            if (pool[key]["file"], pool[key]["text"].strip()) not in used:
-                taken += add(pool[key], draw, test or UNIT_TESTS[pool[key]["unit"]])
-        return taken
+    # Take lines of each group in the order of shuf, up to the group's count
+    def fill(groups, draw, test=None):
+        for kind, keys, want in groups:
+            if not want:
+                continue
+            log(f"{draw}: drawing {want} {kind} lines")
+            taken = 0
+            for key in shuffle(keys, options.seed, options.scratch):
+                if taken == want:
+                    break
+                if (pool[key]["file"], pool[key]["text"].strip()) not in used:
+                    taken += add(pool[key], draw, test or UNIT_TESTS[pool[key]["unit"]])
+            if taken < want:
+                log(f"{draw}: fewer than {want} {kind} lines could be drawn")
+                return False
+        return True
 
-    # Draw the missing rows of the main draw, keeping the two classes level
+    def classes(keys, want_control, want_data):
+        return [("control", [key for key in keys if pool[key]["control"]], want_control),
+                ("datapath", [key for key in keys if not pool[key]["control"]], want_data)]
+
+    # Fill the main draw, keeping the two classes level
     main = [row for row in rows if not row["draw"].startswith("part ")]
     wanted = max(0, options.count - len(main))
     want_control = max(0, (len(main) + wanted) // 2
                        - sum(row["class"] == "control" for row in main))
-    for keys, want, name in ((control, want_control, "control"),
-                             (data, max(0, wanted - want_control), "datapath")):
-        if want:
-            log(f"drawing {want} {name} lines")
-            if draw_from(keys, want, "main") < want:
-                log(f"fewer than {want} {name} lines could be drawn")
-                return 1
+    if not fill(classes(pool, want_control, max(0, wanted - want_control)), "main"):
+        return 1
 
     # Draw one line alone for a required unit that holds no row
     for unit in REQUIRED_UNITS:
         if not any(row["unit"] == unit for row in rows + added):
             log(f"no row in {unit}, drawing one line of it alone")
-            if not draw_from([key for key in pool if pool[key]["unit"] == unit], 1,
-                             f"unit {unit}"):
+            if not fill([("any", [key for key in pool if pool[key]["unit"] == unit], 1)],
+                        f"unit {unit}"):
                 return 1
 
-    # Draw each part alone up to its rows, keeping the two classes level
+    # Fill each part to its own rows, keeping the two classes level
     for name in options.parts:
         unit, places, count, test = PARTS[name]
         keys = [key for key, line in pool.items() if line["unit"] == unit and any(
@@ -434,19 +418,13 @@ def main():
             and (pattern is None or re.search(pattern, line["text"])) for files, pattern in places)]
         held = [row for row in rows + added if row["draw"] == f"part {name}"]
         want = max(0, count - len(held))
-        want_control = max(0, count // 2 - sum(row["class"] == "control" for row in held))
-        want_control = min(want, want_control)
+        want_control = min(want, max(0, count // 2 - sum(row["class"] == "control" for row in held)))
         log(f"part {name}: {len(keys)} eligible lines, {len(held)} rows held, drawing {want}")
-        if not keys:
-            log(f"part {name}: no eligible line")
+        if not keys or not fill(classes(keys, want_control, want - want_control),
+                                f"part {name}", test):
             return 1
-        for kind, want_kind in (("control", want_control), ("datapath", want - want_control)):
-            chosen = [key for key in keys if pool[key]["control"] == (kind == "control")]
-            if want_kind and draw_from(chosen, want_kind, f"part {name}", test) < want_kind:
-                log(f"part {name}: fewer than {want_kind} {kind} lines could be drawn")
-                return 1
 
-    # Append the new rows, leaving the existing ones as they are
+    # Append the new rows
     with open(options.table, "a") as handle:
         for row in added:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")

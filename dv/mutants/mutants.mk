@@ -11,30 +11,30 @@ MUTANT_SEED ?= ardabil-mutants-1
 # Parts that make mutants-draw fills to their own rows, all when empty
 MUTANT_PARTS ?=
 
-# Copies that run at once
-MUTANT_JOBS ?= 4
-
-# The copies are built without C++ optimization, since their simulator
-# builds take far longer than their runs. The flags reach the simulator's
-# own makefile through the environment. Tests with long runs keep their
-# own flags.
+# Each copy is one make job with a one-job build, so make's own job count
+# sets how many copies run at once. The copies are built without C++
+# optimization, since their simulator builds take far longer than their
+# runs, except for the tests named in MUTANT_OPTIMIZED. The flags reach the
+# simulator's own makefile through the environment.
+MUTANT_BUILD_JOBS ?= 1
 MUTANT_CXXFLAGS ?= -O0
 MUTANT_OPTIMIZED ?= test-label
 
 MUTANT_RUN = $(PYTHON) $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) \
   --work $(MUTANT_WORK) --units "$(MUTANT_UNITS)" --rows "$(MUTANT_SELECT)" --seed $(SEED) \
-  --jobs $(MUTANT_JOBS) --cxxflags="$(MUTANT_CXXFLAGS)" \
+  --make-jobs $(MUTANT_BUILD_JOBS) --cxxflags="$(MUTANT_CXXFLAGS)" \
   $(addprefix --optimized ,$(MUTANT_OPTIMIZED))
 
-.PHONY: mutants mutants-draw mutants-record mutants-prove
+.PHONY: mutants mutants-draw mutants-prove
 
 # Directed tests written for rows that the unit tests missed
 TESTS += mutants_ctl_cmd
 $(eval $(call verilator_test,mutants_ctl_cmd,tb_ctl_cmd,$(MUTANT_DIR)/tests/ctl_cmd.f))
 
-# Each row runs on its own copy of the sources, after one run of its test
-# on an unchanged copy. The table is read only when a mutant target is
-# asked for.
+# Each row runs on its own copy of the sources, and each test of the table
+# once on an unchanged copy. The two do not wait for each other, and the
+# summary counts a row only where its test passed unchanged. The table is
+# read only when a mutant target is asked for.
 ifneq ($(filter mutants mutant-%,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(shell $(MUTANT_RUN) list)
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
@@ -48,28 +48,29 @@ endef
 
 define mutant_row_rule
 .PHONY: mutant-$(1)
-mutant-$(1): mutant-base-$(2)
+mutant-$(1):
 	@$$(MUTANT_RUN) one $(1)
 endef
 
 $(foreach test,$(MUTANT_TESTS),$(eval $(call mutant_base_rule,$(test))))
-$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_row_rule,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
+$(foreach id,$(MUTANT_IDS),$(eval $(call mutant_row_rule,$(id))))
 endif
 
 # A failed baseline is reported by its rows, so the summary decides
-mutants: $(addprefix mutant-,$(MUTANT_IDS))
+mutants: $(addprefix mutant-base-,$(MUTANT_TESTS)) $(addprefix mutant-,$(MUTANT_IDS))
 	@$(MUTANT_RUN) summary
-
-mutants-record:
-	@$(MUTANT_RUN) record
 
 mutants-draw:
 	$(PYTHON) $(MUTANT_DIR)/draw.py --table $(MUTANT_TABLE) --count $(MUTANT_COUNT) \
 	  --seed $(MUTANT_SEED) --scratch $(MUTANT_WORK)/draw --verilator $(VERILATOR) \
 	  $(if $(MUTANT_PARTS),--parts $(MUTANT_PARTS))
 
-# Rows proved equivalent, each with its configuration in equiv/
+# Rows proved equivalent, each with its configuration in equiv/, and the
+# jobs of each proof
 MUTANT_PROOFS = $(basename $(notdir $(wildcard $(MUTANT_DIR)/equiv/*.eqy)))
+MUTANT_PROOF_JOBS ?= 2
 
 mutants-prove:
-	@for id in $(MUTANT_PROOFS); do $(MUTANT_RUN) prove $$id || exit 1; done
+	@for id in $(MUTANT_PROOFS); do \
+	  $(MUTANT_RUN) --make-jobs $(MUTANT_PROOF_JOBS) prove $$id || exit 1; \
+	done

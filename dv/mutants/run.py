@@ -2,7 +2,6 @@
 # Mutant runs
 
 import argparse
-import fcntl
 import json
 import os
 import re
@@ -15,11 +14,11 @@ import time
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
            "test", "draw", "status"]
 MAX_WAIVERS = 2
+
+# Log lines that give the reason of a failed run, strongest first. Echoed
+# commands are skipped, since their flags (-Werror) are no reason.
+STRONG_REASON = re.compile(r"%Error|%Fatal|Assertion failed|watchdog|\bMISMATCH\b")
 REASON = re.compile(r"%Error|%Fatal|Assertion|watchdog|mismatch|FAIL|error", re.IGNORECASE)
-
-STRONG_REASON = re.compile(r"%Error|%Fatal|Assertion failed|watchdog|MISMATCH")
-
-# Echoed commands of a run, whose flags (-Werror) are no reason
 COMMANDS = ("make", "verilator", "cd ", "gcc", "g++", "cc ", "ar ", "rm ", "python")
 
 
@@ -49,52 +48,39 @@ def apply_row(tree, row):
         return None
     recorded = int(row["line"])
     number = min(matches, key=lambda match: (abs(match - recorded), match))
-    note = "" if number == recorded else f"line moved from {recorded} to {number}"
+    notes = [f"line moved from {recorded} to {number}"] if number != recorded else []
     if len(matches) > 1:
-        note += f"{', ' if note else ''}the nearest of {len(matches)} copies"
+        notes.append(f"the nearest of {len(matches)} copies")
     text = lines[number - 1]
     lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return number, note
+    return number, ", ".join(notes)
 
 
-def copy_tree(root, tree):
-    shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(root, tree, symlinks=True,
+def run_copy(options, folder, test, row, timeout):
+    """Run a test in a fresh copy of the sources, with the row applied when one is given."""
+    tree = os.path.join(folder, "tree")
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(os.getcwd(), tree, symlinks=True,
                     ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    result = {"outcome": "", "detail": "", "note": "", "seconds": 0}
+    if row:
+        applied = apply_row(tree, row)
+        if applied is None:
+            return dict(result, outcome="line gone", detail=f"the old text is not in {row['file']}")
+        log(f"{row['id']}: {row['file']}:{applied[0]} {row['operator']}, running {test}")
+        result["note"] = applied[1]
 
-
-def drop_build(tree):
-    """Remove a copy's build once its run is over, keeping run.log, to bound the disk use."""
-    shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
-
-
-def hold_slot(options):
-    """Wait for one of the run slots, which parallel make jobs share."""
-    os.makedirs(options.work, exist_ok=True)
-    while True:
-        for index in range(max(1, options.jobs)):
-            handle = open(os.path.join(options.work, f".slot{index}"), "w")
-            try:
-                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-                return handle
-            except OSError:
-                handle.close()
-        time.sleep(2)
-
-
-def run_test(tree, test, options, timeout):
-    """Run one make target in a copy; returns (outcome, detail, seconds)."""
+    # Run make without the parent's job server, so that each copy takes one job
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     if options.cxxflags and test not in options.optimized:
         environment["CXXFLAGS"] = options.cxxflags
     command = ["make", "--no-print-directory", test, "BUILD=build", f"SEED={options.seed}",
                f"JOBS={options.make_jobs}", f"BUILD_JOBS={options.make_jobs}"]
-    log_path = os.path.join(tree, "run.log")
     start = time.monotonic()
-    with open(log_path, "w") as output:
+    with open(os.path.join(tree, "run.log"), "w") as output:
         process = subprocess.Popen(command, cwd=tree, stdout=output, stderr=subprocess.STDOUT,
                                    env=environment, start_new_session=True)
         try:
@@ -102,36 +88,44 @@ def run_test(tree, test, options, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "time-out", f"no result after {timeout} s", time.monotonic() - start
-    seconds = time.monotonic() - start
-    if status == 0:
-        return "pass", "", seconds
-    with open(log_path, errors="replace") as handle:
-        text = [line.strip() for line in handle if line.strip()]
+            status = None
+    result["seconds"] = round(time.monotonic() - start)
 
-    # No simulator executable means that the copy did not build
+    # Tell a failed build from a failed run by the simulator executable, then
+    # remove the build to bound the disk use
+    build = os.path.join(tree, "build")
     built = any(name.startswith("V") and "." not in name
-                and os.access(os.path.join(folder, name), os.X_OK)
-                for folder, _, names in os.walk(os.path.join(tree, "build")) for name in names)
-    reasons = [line for line in text if REASON.search(line)
-               and not line.startswith(COMMANDS) and "grep " not in line]
-    reasons.sort(key=lambda line: not STRONG_REASON.search(line))
+                and os.access(os.path.join(place, name), os.X_OK)
+                for place, _, names in os.walk(build) for name in names)
+    shutil.rmtree(build, ignore_errors=True)
+    if status is None:
+        return dict(result, outcome="time-out", detail=f"no result after {timeout} s")
+    if status == 0:
+        return dict(result, outcome="pass")
+    with open(os.path.join(tree, "run.log"), errors="replace") as handle:
+        text = [line.strip() for line in handle if line.strip()]
+    reasons = sorted((line for line in text if REASON.search(line)
+                      and not line.startswith(COMMANDS) and "grep " not in line),
+                     key=lambda line: not STRONG_REASON.search(line))
     detail = (reasons or text[-1:] or [f"make exited with {status}"])[0][:160]
-    return ("fail" if built else "build error"), detail, seconds
+    return dict(result, outcome="fail" if built else "build error", detail=detail)
 
 
-def write_result(folder, result):
-    os.makedirs(folder, exist_ok=True)
-    with open(os.path.join(folder, "result.json"), "w") as handle:
-        json.dump(result, handle, indent=1)
+def result_path(options, *names):
+    return os.path.join(options.work, *names, "result.json")
 
 
-def read_result(folder):
-    path = os.path.join(folder, "result.json")
+def read_result(path):
     if not os.path.exists(path):
         return None
     with open(path) as handle:
         return json.load(handle)
+
+
+def write_result(path, result):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as handle:
+        json.dump(result, handle, indent=1)
 
 
 def command_list(options, rows):
@@ -142,49 +136,23 @@ def command_list(options, rows):
 
 
 def command_baseline(options, rows):
-    folder = os.path.join(options.work, "base", options.name)
-    shutil.rmtree(folder, ignore_errors=True)
-    slot = hold_slot(options)
     log(f"baseline {options.name}: running on an unchanged copy")
-    copy_tree(options.root, os.path.join(folder, "tree"))
-    outcome, detail, seconds = run_test(os.path.join(folder, "tree"), options.name,
-                                        options, options.timeout or 1200)
-    drop_build(os.path.join(folder, "tree"))
-    slot.close()
-    write_result(folder, {"outcome": outcome, "detail": detail, "seconds": round(seconds)})
-    log(f"baseline {options.name}: {outcome} in {seconds:.0f} s {detail}")
-    return 0 if outcome == "pass" else 1
+    result = run_copy(options, os.path.join(options.work, "base", options.name), options.name,
+                      None, options.timeout or 1200)
+    write_result(result_path(options, "base", options.name), result)
+    log(f"baseline {options.name}: {result['outcome']} in {result['seconds']} s {result['detail']}")
+    return 0 if result["outcome"] == "pass" else 1
 
 
 def command_one(options, rows):
     row = next((row for row in rows if row["id"] == options.name), None)
     if row is None:
         raise SystemExit(f"mutants: no row {options.name} in {options.table}")
-    folder = os.path.join(options.work, row["id"])
-    shutil.rmtree(folder, ignore_errors=True)
-    result = {"note": "", "seconds": 0}
-
-    # Run only against a test that passes on the unchanged RTL
-    baseline = read_result(os.path.join(options.work, "base", row["test"]))
-    if baseline is None or baseline["outcome"] != "pass":
-        result.update(outcome="no baseline",
-                      detail=f"{row['test']} does not pass on the unchanged RTL")
-    else:
-        slot = hold_slot(options)
-        tree = os.path.join(folder, "tree")
-        copy_tree(options.root, tree)
-        applied = apply_row(tree, row)
-        if applied is None:
-            result.update(outcome="line gone", detail=f"the old text is not in {row['file']}")
-        else:
-            log(f"{row['id']}: {row['file']}:{applied[0]} {row['operator']}, running {row['test']}")
-            outcome, detail, seconds = run_test(tree, row["test"], options,
-                                                options.timeout or 4 * baseline["seconds"] + 300)
-            drop_build(tree)
-            outcome = {"pass": "survived", "fail": "killed"}.get(outcome, outcome)
-            result.update(outcome=outcome, detail=detail, note=applied[1], seconds=round(seconds))
-        slot.close()
-    write_result(folder, result)
+    result = run_copy(options, os.path.join(options.work, row["id"]), row["test"], row,
+                      options.timeout or 1200)
+    result["outcome"] = {"pass": "survived", "fail": "killed"}.get(result["outcome"],
+                                                                  result["outcome"])
+    write_result(result_path(options, row["id"]), result)
     log(f"{row['id']}: {result['outcome']} in {result['seconds']} s {result['detail']}")
     return 0
 
@@ -195,10 +163,14 @@ def command_summary(options, rows):
     lines = []
     counts = {}
     for row in rows:
-        result = read_result(os.path.join(options.work, row["id"])) or {
+        result = read_result(result_path(options, row["id"])) or {
             "outcome": "not run", "detail": "", "note": "", "seconds": 0}
+        baseline = read_result(result_path(options, "base", row["test"]))
         if accepted(row):
             result = {"outcome": "not run", "detail": row["status"], "note": "", "seconds": 0}
+        elif baseline is None or baseline["outcome"] != "pass":
+            result = dict(result, outcome="no baseline",
+                          detail=f"{row['test']} does not pass on the unchanged RTL")
         outcome = result["outcome"]
         counts[outcome] = counts.get(outcome, 0) + 1
         verdict = ("ok" if outcome == "killed" else
@@ -224,36 +196,17 @@ def command_summary(options, rows):
     return 1 if failures else 0
 
 
-def command_record(options, rows):
-    """Set the status of every row that ran: killed, or open when not killed."""
-    statuses = {}
-    for row in rows:
-        result = read_result(os.path.join(options.work, row["id"]))
-        if result and not accepted(row):
-            statuses[row["id"]] = "killed" if result["outcome"] == "killed" else "open"
-    with open(options.table) as handle:
-        lines = handle.read().split("\n")
-    for index, text in enumerate(lines):
-        fields = text.split("\t")
-        if len(fields) == len(COLUMNS) and fields[0] in statuses:
-            lines[index] = "\t".join(fields[:-1] + [statuses[fields[0]]])
-    with open(options.table, "w") as handle:
-        handle.write("\n".join(lines))
-    log(f"recorded {len(statuses)} rows, {list(statuses.values()).count('killed')} killed")
-    return 0
-
-
 def command_prove(options, rows):
     """Prove a row equivalent with its eqy configuration."""
     row = next((row for row in rows if row["id"] == options.name), None)
-    config = os.path.join(options.root, "dv", "mutants", "equiv", f"{options.name}.eqy")
+    config = os.path.join("dv", "mutants", "equiv", f"{options.name}.eqy")
     if row is None or not os.path.exists(config):
         log(f"{options.name}: no row or no proof configuration")
         return 1
     folder = os.path.join(options.work, row["id"], "proof")
     shutil.rmtree(folder, ignore_errors=True)
     for tree in ("gold", "gate"):
-        shutil.copytree(os.path.join(options.root, "rtl"), os.path.join(folder, tree, "rtl"))
+        shutil.copytree("rtl", os.path.join(folder, tree, "rtl"))
     if apply_row(os.path.join(folder, "gate"), row) is None:
         log(f"{row['id']}: line gone, nothing to prove")
         return 1
@@ -274,34 +227,28 @@ def command_prove(options, rows):
 
 def main():
     commands = {"list": command_list, "baseline": command_baseline, "one": command_one,
-                "summary": command_summary, "record": command_record, "prove": command_prove}
+                "summary": command_summary, "prove": command_prove}
     parser = argparse.ArgumentParser(description="Run the mutant table.")
     parser.add_argument("command", choices=list(commands))
     parser.add_argument("name", nargs="?", help="test of a baseline, or id of a row")
-    parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--units", default="all")
     parser.add_argument("--rows", default="", help="ids of the rows to run, all when empty")
     parser.add_argument("--seed", default="1")
-    parser.add_argument("--jobs", type=int, default=2, help="copies that run at once")
-    parser.add_argument("--make-jobs", type=int, default=2)
+    parser.add_argument("--make-jobs", type=int, default=1, help="jobs of each copy's make")
     parser.add_argument("--cxxflags", default="", help="C++ flags of the copies' builds")
     parser.add_argument("--optimized", action="append", default=[],
                         help="test whose builds keep their own C++ flags")
     parser.add_argument("--timeout", type=int, default=0,
-                        help="seconds for one run; by default 20 minutes for a baseline "
-                             "and four times the baseline plus five minutes for a row")
+                        help="seconds for one run, 20 minutes when 0")
     options = parser.parse_args()
-    options.root = os.path.abspath(options.root)
-    options.table = os.path.join(options.root, options.table)
     options.work = os.path.abspath(options.work)
     if options.command in ("baseline", "one", "prove") and not options.name:
         parser.error(f"{options.command} needs a name")
     rows = read_rows(options.table)
-    units = options.units.split()
-    if units != ["all"]:
-        rows = [row for row in rows if row["unit"] in units]
+    if options.units.split() != ["all"]:
+        rows = [row for row in rows if row["unit"] in options.units.split()]
     if options.rows.split():
         unknown = set(options.rows.split()) - {row["id"] for row in read_rows(options.table)}
         if unknown:
