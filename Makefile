@@ -5,6 +5,7 @@ SHELL := bash
 .DEFAULT_GOAL := help
 
 BUILD ?= build
+RESULTS := $(BUILD)/results
 SEED ?= 1
 JOBS ?= $(shell nproc)
 BUILD_JOBS ?= 4
@@ -12,6 +13,18 @@ MAKEFLAGS += --jobs=$(JOBS) --output-sync=target
 PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
+
+# Cache the simulator builds' compiles where ccache is installed, because
+# every build compiles the same simulator runtime. The mutant copies
+# inherit these settings, and paths below the repository are hashed
+# relative to it, so that the copies share the entries.
+OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+export OBJCACHE
+ifneq ($(OBJCACHE),)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
 
 # Shipped builds, as top:file-list. Every one is linted, in both RAM
 # configurations, and elaborated for synthesis.
@@ -106,6 +119,7 @@ help:
 	@echo "make test-NAME  run one test ($(TESTS))"
 	@echo "make format     format the RTL and checkers in place"
 	@echo "make check-tools"
+	@echo "make ci-prepare | ci-first  the two steps of CI's schedule, see .ci/run"
 	@echo "make mutants    run the mutant rows of the units in MUTANT_UNITS"
 	@echo "make mutants-draw  add rows to the mutant table up to MUTANT_COUNT"
 	@echo "make mutants-prove  run the equivalence proofs of the mutant table"
@@ -282,8 +296,6 @@ LBLSIZE := $(MODEL_BUILD)/ard_lblsize
 test-label: label-test
 test-label_model: label-model-test
 
-# The two label runs share one simulator build
-result-label_model: result-label
 test-rfc: rfc-test
 
 .PHONY: test-ftab_smoke_full test-ftab_smoke_small test-ftab_age
@@ -314,19 +326,56 @@ include dv/coverage/coverage.mk
 # Formal proofs
 include formal/formal.mk
 
-RESULTS := $(BUILD)/results
+# CI runs in two steps (.ci/run). The first builds what most tests wait for
+# with every core. The second names ci-first ahead of its other goals and
+# builds each simulator with one job, so that each job takes one core and
+# the jobs below start first, longest first. Make starts jobs in the order
+# of its goals and their prerequisites, and a job whose prerequisite is
+# still running starts only after make has started every other job, so a
+# long job must find its prerequisites built.
+CI_PREPARE := model tb-build tb-cases tb-review-cases parse-cases
+CI_FIRST := formal-run-ftab_forward result-tb_bigframe result-tb_proxy_mix \
+  result-ftab-unit formal-run-ftab_keep result-tb_capacity formal-run-ftab_seq \
+  formal-run-vxlate result-tb_rate result-tb_proxy_load result-tb_reset \
+  result-tb_reset_state result-tb_flood result-tb_ageing result-tb_proxy_modes \
+  result-tb_proxy_setup result-tb_proxy_cookie result-tb_proxy result-tb_overrun \
+  result-tb_cntsweep result-tb_commit result-tb_overlay result-tb_rules \
+  result-tb_flows result-tb_handshake result-tb_proxy_mix_race result-label \
+  result-ftab-quick result-ftab_smoke_full result-ftab_smoke_small \
+  formal-run-ftab_proxy_p2 formal-run-ftab_codes
 
-# Run one test into its log and record the outcome, never failing here. The
-# reference model is built once here, before the tests that share it start.
+# Keep to the tests and proofs that exist, so that a renamed one changes
+# only the order
+.PHONY: ci-prepare ci-first
+ci-prepare: $(CI_PREPARE)
+ci-first: $(filter $(addprefix result-,$(TESTS)) $(addprefix formal-run-,$(FORMAL_NAMES)),$(CI_FIRST))
+
+# Tests that reuse the simulator of another test, as first:second pairs.
+# The second runs in the job of the first, right after it, because a job
+# that waited for the first would start only once make had started every
+# other job.
+SHARED_BUILDS := label:label_model ftab-unit:ftab_wrap ftab-quick:ftab_proxy_free
+followers_of = $(foreach pair,$(SHARED_BUILDS),$(if $(filter $(1):%,$(pair)),$(word 2,$(subst :, ,$(pair)))))
+
+# $(call record_result,NAME) runs one test into its log and records the
+# outcome, never failing
+define record_result
+rm -f $(RESULTS)/$(1).status; \
+if $(MAKE) --no-print-directory test-$(1) > $(RESULTS)/$(1).log 2>&1; then \
+  echo pass > $(RESULTS)/$(1).status; echo "test $(1): passed"; \
+else \
+  echo fail > $(RESULTS)/$(1).status; echo "test $(1): FAILED, end of $(RESULTS)/$(1).log:"; \
+  tail -20 $(RESULTS)/$(1).log | sed 's/^/    /'; \
+fi
+endef
+
+# Run one test and the tests that share its simulator. The reference model
+# is built once here, before the tests that share it start.
 result-%: model
 	@mkdir -p $(RESULTS)
-	@rm -f $(RESULTS)/$*.status
-	@if $(MAKE) --no-print-directory test-$* > $(RESULTS)/$*.log 2>&1; then \
-	  echo pass > $(RESULTS)/$*.status; echo "test $*: passed"; \
-	else \
-	  echo fail > $(RESULTS)/$*.status; echo "test $*: FAILED, end of $(RESULTS)/$*.log:"; \
-	  tail -20 $(RESULTS)/$*.log | sed 's/^/    /'; \
-	fi
+	@$(call record_result,$*)$(foreach name,$(call followers_of,$*),; $(call record_result,$(name)))
+
+$(foreach pair,$(SHARED_BUILDS),$(eval result-$(word 2,$(subst :, ,$(pair))): result-$(word 1,$(subst :, ,$(pair))) ;))
 
 test: $(addprefix result-,$(TESTS))
 	@failed=0; \

@@ -369,9 +369,25 @@ Synthesis margins
    325.6 ps.
 
 Table fills
-   A table-window fill writes about one entry every three cycles, so a
-   phase-0 port table of 65,536 entries takes about 196,000 cycles. The
-   specification allows it, but policy loads dominate the test time.
+   A table-window fill writes one entry every three cycles, because the
+   RFC unit acknowledges each table access two cycles after granting it,
+   so a phase-0 port table of 65,536 entries takes 196,608 cycles. The
+   specification allows it ("one per cycle at most"), but every top-level
+   test that loads a whole policy spends most of its cycles there, 413,316
+   of 504,185 in ``test-tb_proxy_load``, and that load is the largest part
+   of the time of CI.
+
+CI time
+   The requirements aim CI at half an hour. The whole of ``.ci/run`` has
+   not been timed since its schedule changed, because a timing needs an
+   idle machine. One run of each long job on this machine, shared with
+   other work at a load of 16 to 39 on 8 cores, took these processor
+   times with coverage builds: ``test-tb_proxy_mix`` 842 s,
+   ``test-ftab-unit`` 788 s, ``test-ftab_wrap`` 148 s, ``test-tb_rate``
+   325 s and ``test-tb_proxy_load`` 218 s. A run is expected to take the
+   two-step build of the top-level testbench plus the total processor time
+   of the other jobs divided among the cores, which the table fills above
+   keep close to the half hour.
 
 SYN proxy captures
    The generated frames and translations that the proxy tests expect

@@ -12,7 +12,7 @@ LBLGEN         ?= build/model/ard_lblgen
 
 # Extra Verilator options, such as coverage, come in through LABEL_EXTRA_VFLAGS
 LABEL_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-TICKCOUNT -j 0 $(LABEL_EXTRA_VFLAGS)
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TICKCOUNT -j $(or $(BUILD_JOBS),2) $(LABEL_EXTRA_VFLAGS)
 LABEL_RUN    := +verilator+rand+reset+2
 
 LABEL_RTL    := rtl/ard_defs.vh rtl/ard_ram_1rw.v rtl/ard_label.f \

@@ -119,6 +119,7 @@ sequence.
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met: 99.0 % of lines (780 of 788), 99.5 % of branches (1,045 of 1,050), 146 of 146 cover points |
 | `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch, generated frames and translation | 13 proofs pass and 2 cover runs are reached: delay line, verdict ring, label and RFC epoch, flow-table epoch, both FIFOs, output merge (`vmerge`) and translation (`vxlate`) unbounded, and on a 2-bucket, 2-way flow table forwarding bounded at depth 15, uniqueness at 18, the sequential reference at 17, with the SYN proxy at 16 (`ftab_proxy_p2`) and with action codes 5 to 7 at 15 (`ftab_codes`) |
 | `formal-deep` (outside CI) | the same at greater depth | `ftab_seq_proxy` bounded at depth 19 in 954 s and `ftab_reach_proxy` reached; `ftab_forward7` (depth 17) and `ftab_seq7` (depth 20) passed before the SYN proxy and have not been rerun |
+| `.ci/run` | CI in about half an hour | not timed on an idle machine since its schedule changed (see the known issues) |
 | `mutants` | every row killed, at most two waived | 46 rows: 44 killed by the tests they name and 2 waived (m17 and m47) |
 
 The reduced sizes of `make pnr` are a flow table of 32 buckets by 2 ways,
@@ -150,8 +151,17 @@ against the test plan, so the tests run once. Without `COVERAGE=1`,
 `make coverage` runs the tests again with coverage builds. `make formal`
 runs the proofs of [doc/formal.rst](doc/formal.rst), and `make mutants`
 runs the mutation table of [doc/mutants.rst](doc/mutants.rst) with plain
-builds. `.ci/run` installs what the checks need and runs the same
-command.
+builds.
+
+`.ci/run` installs what the checks need and runs the same checks in two
+steps. `make COVERAGE=1 BUILD_JOBS=N ci-prepare` first builds the
+top-level testbench, the reference model and the test inputs with all N
+cores. `make COVERAGE=1 BUILD_JOBS=1 ci-first lint elab test coverage
+formal mutants` then builds each simulator with one job, so that every
+job takes one core, and starts the jobs of `CI_FIRST` ahead of the rest,
+longest first. Where ccache is installed, the simulator builds go through
+it (`OBJCACHE`), so that the simulator runtime, which every build
+compiles, is compiled once for each set of flags.
 
 Outputs go to `build/`, and `SEED=N` selects the random seed of the tests
 (1 by default). `make help` lists the other targets.
@@ -166,6 +176,7 @@ To add a build or a test, edit the Makefile:
 | `python_test` | `$(eval $(call python_test,NAME,SCRIPT,ARGS))` defines `test-NAME` |
 | `TESTS` | names of the tests that `make test` runs |
 | `KNOWN_FAIL` | tests whose failure is reported but does not fail `make test`, each with an entry in `doc/known_issues.rst` |
+| `CI_FIRST` | jobs of CI that run for minutes, longest first, which CI starts ahead of the rest |
 
 File lists give paths from the top of the repository. Lint waivers go in
 `rtl/lint_waivers.vlt` (Verilator) and `rtl/lint_waivers_slang.f`
