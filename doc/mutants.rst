@@ -22,19 +22,20 @@ Run every row of the table with::
 
     make mutants
 
-The flow runs each test named in the table once on an unchanged copy of
-the sources (the baseline). It also copies the sources once for every row
-into ``build/mutants/ID/tree``, changes the one line there and runs the
-row's test with ``make``. The baselines and the rows do not wait for each
-other. Each copy is one job of the calling make, with a build of one job,
-so ``JOBS`` sets how many copies run at once. At the end the flow prints
-one line per row and fails unless every row is killed, proved equivalent
-or waived, and it counts a row as killed only where its test passed on the
-unchanged copy. The summary is also written to
+The flow copies the sources once for every row into
+``build/mutants/ID/tree``, changes the one line there and runs the row's
+test with ``make``. It also runs each test named in the table on the
+unchanged sources, as ``make test`` does, and the rows do not wait for
+those runs. Each copy is one job of the calling make, with a build of one
+job, so ``JOBS`` sets how many copies run at once. At the end the flow
+prints one line per row and fails unless every row is killed, proved
+equivalent or waived, and it counts a row as killed only where its test
+passed on the unchanged sources. The summary is also written to
 ``build/mutants/summary.tsv``, and the log of each run stays in
 ``build/mutants/ID/tree/run.log``. The build folder of each copy is
 removed once its run is over, to bound the disk use. One row runs, with
-its baseline and the summary, with ``make mutants MUTANT_SELECT=m08``.
+its test on the unchanged sources and the summary, with ``make mutants
+MUTANT_SELECT=m08``.
 
 .. list-table::
    :header-rows: 1
@@ -233,8 +234,7 @@ MUTANT_PARTS=NAME`` to fill one part.
 The proxy rows were drawn against ``test-ftab_smoke_full``. They name
 ``test-ftab-quick`` since it killed all four in a run in which each took
 about half the time of the smoke test (118 s to 127 s against 261 s to
-268 s, one copy at a time on a loaded machine), and the flow then needs
-no baseline of the smoke test.
+268 s, one copy at a time on a loaded machine).
 
 Survivors
 ---------

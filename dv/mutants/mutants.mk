@@ -21,7 +21,7 @@ MUTANT_CXXFLAGS ?= -O0
 MUTANT_OPTIMIZED ?= test-label
 
 MUTANT_RUN = $(PYTHON) $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) \
-  --work $(MUTANT_WORK) --units "$(MUTANT_UNITS)" --rows "$(MUTANT_SELECT)" --seed $(SEED) \
+  --work $(MUTANT_WORK) --results $(RESULTS) --units "$(MUTANT_UNITS)" --rows "$(MUTANT_SELECT)" --seed $(SEED) \
   --make-jobs $(MUTANT_BUILD_JOBS) --cxxflags="$(MUTANT_CXXFLAGS)" \
   $(addprefix --optimized ,$(MUTANT_OPTIMIZED))
 
@@ -31,20 +31,14 @@ MUTANT_RUN = $(PYTHON) $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) \
 TESTS += mutants_ctl_cmd
 $(eval $(call verilator_test,mutants_ctl_cmd,tb_ctl_cmd,$(MUTANT_DIR)/tests/ctl_cmd.f))
 
-# Each row runs on its own copy of the sources, and each test of the table
-# once on an unchanged copy. The two do not wait for each other, and the
-# summary counts a row only where its test passed unchanged. The table is
-# read only when a mutant target is asked for.
+# Each row runs on its own copy of the sources. The summary counts a row
+# only where its test passed on the unchanged sources in make test, whose
+# run of that test does not hold up the rows. The table is read only when
+# a mutant target is asked for.
 ifneq ($(filter mutants mutant-%,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(shell $(MUTANT_RUN) list)
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
 MUTANT_TESTS := $(sort $(foreach row,$(MUTANT_ROWS),$(word 2,$(subst :, ,$(row)))))
-
-define mutant_base_rule
-.PHONY: mutant-base-$(1)
-mutant-base-$(1):
-	@$$(MUTANT_RUN) baseline $(1) || true
-endef
 
 define mutant_row_rule
 .PHONY: mutant-$(1)
@@ -52,12 +46,11 @@ mutant-$(1):
 	@$$(MUTANT_RUN) one $(1)
 endef
 
-$(foreach test,$(MUTANT_TESTS),$(eval $(call mutant_base_rule,$(test))))
 $(foreach id,$(MUTANT_IDS),$(eval $(call mutant_row_rule,$(id))))
 endif
 
-# A failed baseline is reported by its rows, so the summary decides
-mutants: $(addprefix mutant-base-,$(MUTANT_TESTS)) $(addprefix mutant-,$(MUTANT_IDS))
+# A test that fails unchanged is reported by its rows, so the summary decides
+mutants: $(patsubst test-%,result-%,$(MUTANT_TESTS)) $(addprefix mutant-,$(MUTANT_IDS))
 	@$(MUTANT_RUN) summary
 
 mutants-draw:

@@ -59,18 +59,17 @@ def apply_row(tree, row):
 
 
 def run_copy(options, folder, test, row, timeout):
-    """Run a test in a fresh copy of the sources, with the row applied when one is given."""
+    """Run a test in a fresh copy of the sources with the row applied."""
     tree = os.path.join(folder, "tree")
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(os.getcwd(), tree, symlinks=True,
                     ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
     result = {"outcome": "", "detail": "", "note": "", "seconds": 0}
-    if row:
-        applied = apply_row(tree, row)
-        if applied is None:
-            return dict(result, outcome="line gone", detail=f"the old text is not in {row['file']}")
-        log(f"{row['id']}: {row['file']}:{applied[0]} {row['operator']}, running {test}")
-        result["note"] = applied[1]
+    applied = apply_row(tree, row)
+    if applied is None:
+        return dict(result, outcome="line gone", detail=f"the old text is not in {row['file']}")
+    log(f"{row['id']}: {row['file']}:{applied[0]} {row['operator']}, running {test}")
+    result["note"] = applied[1]
 
     # Run make without the parent's job server, so that each copy takes one job
     environment = {key: value for key, value in os.environ.items()
@@ -128,20 +127,20 @@ def write_result(path, result):
         json.dump(result, handle, indent=1)
 
 
+def baseline(options, test):
+    """Outcome of the row's test on the unchanged sources, from make test's record."""
+    path = os.path.join(options.results, test.removeprefix("test-") + ".status")
+    if not os.path.exists(path):
+        return "missing"
+    with open(path) as handle:
+        return handle.read().strip()
+
+
 def command_list(options, rows):
     for row in rows:
         if not accepted(row):
             print(f"{row['id']}:{row['test']}")
     return 0
-
-
-def command_baseline(options, rows):
-    log(f"baseline {options.name}: running on an unchanged copy")
-    result = run_copy(options, os.path.join(options.work, "base", options.name), options.name,
-                      None, options.timeout or 1200)
-    write_result(result_path(options, "base", options.name), result)
-    log(f"baseline {options.name}: {result['outcome']} in {result['seconds']} s {result['detail']}")
-    return 0 if result["outcome"] == "pass" else 1
 
 
 def command_one(options, rows):
@@ -165,10 +164,9 @@ def command_summary(options, rows):
     for row in rows:
         result = read_result(result_path(options, row["id"])) or {
             "outcome": "not run", "detail": "", "note": "", "seconds": 0}
-        baseline = read_result(result_path(options, "base", row["test"]))
         if accepted(row):
             result = {"outcome": "not run", "detail": row["status"], "note": "", "seconds": 0}
-        elif baseline is None or baseline["outcome"] != "pass":
+        elif baseline(options, row["test"]) != "pass":
             result = dict(result, outcome="no baseline",
                           detail=f"{row['test']} does not pass on the unchanged RTL")
         outcome = result["outcome"]
@@ -226,13 +224,14 @@ def command_prove(options, rows):
 
 
 def main():
-    commands = {"list": command_list, "baseline": command_baseline, "one": command_one,
-                "summary": command_summary, "prove": command_prove}
+    commands = {"list": command_list, "one": command_one, "summary": command_summary,
+                "prove": command_prove}
     parser = argparse.ArgumentParser(description="Run the mutant table.")
     parser.add_argument("command", choices=list(commands))
-    parser.add_argument("name", nargs="?", help="test of a baseline, or id of a row")
+    parser.add_argument("name", nargs="?", help="id of a row")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--results", default="build/results", help="status files of make test")
     parser.add_argument("--units", default="all")
     parser.add_argument("--rows", default="", help="ids of the rows to run, all when empty")
     parser.add_argument("--seed", default="1")
@@ -244,7 +243,7 @@ def main():
                         help="seconds for one run, 20 minutes when 0")
     options = parser.parse_args()
     options.work = os.path.abspath(options.work)
-    if options.command in ("baseline", "one", "prove") and not options.name:
+    if options.command in ("one", "prove") and not options.name:
         parser.error(f"{options.command} needs a name")
     rows = read_rows(options.table)
     if options.units.split() != ["all"]:
