@@ -258,7 +258,9 @@ proof with::
 The proofs are not part of ``make mutants``.
 
 Two rows survived the unit tests and got directed tests in
-``dv/mutants/tests/tb_ctl_cmd.sv`` (``test-mutants_ctl_cmd``):
+``dv/mutants/tests/tb_ctl_cmd.sv`` (``test-mutants_ctl_cmd``), and one
+that a unit test caught only at its watchdog got one in
+``dv/mutants/tests/tb_ctl_tbl.sv`` (``test-mutants_ctl_tbl``):
 
 * m13 stages a command argument word whenever the write strobe is low.
   The AXI4-Lite front end holds the last address and data between writes,
@@ -270,6 +272,12 @@ Two rows survived the unit tests and got directed tests in
   128 or 129. The interface specification refuses ICMPv6 on IPv4 and ICMP
   on IPv6 with BAD_CMD. The directed test inserts both, and an ESP key
   with an echo type, and expects BAD_CMD with no flow operation.
+* m21 counts the entries left in a table-window fill up instead of down,
+  so a fill never ends. ``test-ovlctl`` caught it only at its watchdog
+  after 400,000 cycles (936 s on a loaded machine, where its passing run
+  ends after 9,537 cycles). The directed test fills five entries of a
+  phase-0 table and expects the window idle after exactly those writes,
+  and it killed the row in 6 s.
 
 Two rows are waived:
 
@@ -414,8 +422,8 @@ row, and the table below says how each row was caught.
      - ctl
      - data
      - arithmetic
-     - ``test-ovlctl``
-     - the testbench's cycle watchdog
+     - ``test-mutants_ctl_tbl``
+     - table window still busy after the filled entries
    * - m22
      - parse
      - data
