@@ -334,13 +334,13 @@ include formal/formal.mk
 # still running starts only after make has started every other job, so a
 # long job must find its prerequisites built.
 CI_PREPARE := model tb-build tb-cases tb-review-cases parse-cases
-CI_FIRST := formal-run-ftab_forward result-tb_bigframe result-tb_proxy_mix \
-  result-ftab-unit formal-run-ftab_keep result-tb_capacity formal-run-ftab_seq \
-  formal-run-vxlate result-tb_rate result-tb_proxy_load result-tb_reset \
+CI_FIRST := formal-run-ftab_forward result-ftab-unit result-tb_bigframe \
+  result-tb_capacity result-tb_proxy_mix formal-run-ftab_keep formal-run-ftab_seq \
+  formal-run-vxlate result-label result-tb_rate result-tb_proxy_load result-tb_reset \
   result-tb_reset_state result-tb_flood result-tb_ageing result-tb_proxy_modes \
   result-tb_proxy_setup result-tb_proxy_cookie result-tb_proxy result-tb_overrun \
   result-tb_cntsweep result-tb_commit result-tb_overlay result-tb_rules \
-  result-tb_flows result-tb_handshake result-tb_proxy_mix_race result-label \
+  result-tb_flows result-tb_handshake result-tb_proxy_mix_race \
   result-ftab-quick result-ftab_smoke_full result-ftab_smoke_small \
   formal-run-ftab_proxy_p2 formal-run-ftab_codes
 
