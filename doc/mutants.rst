@@ -298,8 +298,14 @@ Two rows are waived:
 Results
 -------
 
-The status column of the table holds the outcome of the last run of each
-row, and the table below says how each row was caught.
+``make mutants JOBS=2`` ran every row of the table on this revision at
+seed 1 and killed all 44 rows that are not waived, in 75 minutes of
+wall-clock time on a shared 8-core machine at a load of about 30, with the
+copies at a lower priority. In that run m21 still named ``test-ovlctl``,
+and the proxy rows already named ``test-ftab-quick``. ``make mutants
+MUTANT_SELECT=m21`` then killed m21 with ``test-mutants_ctl_tbl``. The
+status column of the table holds the outcome of the last run of each row,
+and the table below says how each row was caught.
 
 .. list-table::
    :header-rows: 1
