@@ -380,14 +380,16 @@ Table fills
 CI time
    The requirements aim CI at half an hour. The whole of ``.ci/run`` has
    not been timed since its schedule changed, because a timing needs an
-   idle machine. One run of each long job on this machine, shared with
-   other work at a load of 16 to 39 on 8 cores, took these processor
-   times with coverage builds: ``test-tb_proxy_mix`` 842 s,
-   ``test-ftab-unit`` 788 s, ``test-ftab_wrap`` 148 s, ``test-tb_rate``
-   325 s and ``test-tb_proxy_load`` 218 s. A run is expected to take the
-   two-step build of the top-level testbench plus the total processor time
-   of the other jobs divided among the cores, which the table fills above
-   keep close to the half hour.
+   idle machine. Single runs of the longest jobs with coverage builds, on
+   a shared 8-core machine while other work kept its load at 16 to 39,
+   took these processor times: ``test-tb_bigframe`` 924 s,
+   ``test-tb_proxy_mix`` 842 s, ``test-ftab-unit`` 788 s with
+   ``test-ftab_wrap`` 148 s in the same job, ``test-tb_rate`` 325 s and
+   ``test-tb_proxy_load`` 218 s, and ``test-label`` 312 s with
+   ``test-label_model`` 33 s. Each of them is well under half an hour, so
+   the time of a run is set by the total processor time of its jobs
+   divided among the cores. The table fills above take most of the
+   cycles of every top-level test that loads a whole policy.
 
 SYN proxy captures
    The generated frames and translations that the proxy tests expect
