@@ -25,13 +25,12 @@ FORMAL_PROOFS := \
   vmerge:vport.sby:merge \
   epoch:epoch.sby:prove
 
-# The deeper forms of ftab_forward and ftab_keep, the flow-table proofs of
+# The deeper form of ftab_forward, the flow-table proofs of
 # operations 6 and 7 cycles apart, and the sequential reference with the SYN
 # proxy and its cover run, run by make formal-deep outside CI. Each of them
 # alone takes longer than a third of the CI budget on a loaded machine.
 FORMAL_DEEP_PROOFS := \
   ftab_forward_deep:ftab.sby:forward_deep \
-  ftab_keep_deep:ftab.sby:keep_deep \
   ftab_forward7:ftab.sby:forward7 \
   ftab_seq7:ftab.sby:seq7 \
   ftab_seq_proxy:ftab.sby:seq_proxy \

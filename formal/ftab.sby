@@ -4,7 +4,6 @@ forward_deep
 forward_proxy
 forward7
 keep
-keep_deep
 seq
 seq7
 seq_proxy
@@ -32,10 +31,6 @@ mode bmc
 depth 14
 --
 keep:
-mode bmc
-depth 17
---
-keep_deep:
 mode bmc
 depth 18
 --
@@ -84,7 +79,6 @@ forward_deep: smtbmc bitwuzla
 forward7: smtbmc bitwuzla
 forward_proxy: smtbmc bitwuzla
 keep: smtbmc bitwuzla
-keep_deep: smtbmc bitwuzla
 seq: smtbmc bitwuzla
 seq7: smtbmc bitwuzla
 seq_proxy: smtbmc bitwuzla
@@ -101,14 +95,14 @@ reach_proxy: smtbmc bitwuzla
 # at the full four. The runs to an operation 7 cycles behind the first keep
 # some cycles between them free of operations, cycles 6 to 8 for forward7 and
 # 5 to 8 for seq7, because full runs to those depths do not finish within the
-# time limit. The deep forms of forward and keep add one step each, which
-# costs more than the rest of the run. forward_proxy checks the operations
-# entering in cycles 3 to 7.
+# time limit. forward_deep adds one step to forward, which costs more than the
+# rest of the run. keep stays at depth 18, the least that lets a query 3
+# cycles behind an insert in cycle 3 give its result. forward_proxy checks the
+# operations entering in cycles 3 to 7.
 forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 forward_deep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 forward7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=6 -G IDLE_COUNT=3
 keep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
-keep_deep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 seq: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 seq7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=5 -G IDLE_COUNT=4
 reach: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
@@ -135,11 +129,8 @@ forward_proxy: select -set kept t:$check n:*u_ard_ftab_chk.a_view_current n:*u_a
 forward_proxy: select -assert-count 5 @kept
 forward_proxy: chformal -remove t:$check n:*u_keep_chk.* n:*u_seq_chk.* %u %i
 keep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
-keep_deep: select -set kept t:$check n:*u_ard_ftab_chk.a_key_unique %i
 keep: select -assert-count 1 @kept
-keep_deep: select -assert-count 1 @kept
 keep: chformal -remove t:$check n:*u_seq_chk.* %i
-keep_deep: chformal -remove t:$check n:*u_seq_chk.* %i
 # Check the results against the sequential reference alone. The first
 # operation enters in cycle 3, results leave 10 cycles after their operation
 # and a clocked assertion is checked one step later, so depth 17 compares
