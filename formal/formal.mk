@@ -25,21 +25,22 @@ FORMAL_PROOFS := \
   vmerge:vport.sby:merge \
   epoch:epoch.sby:prove
 
-# The deeper form of ftab_forward, the flow-table proofs of
-# operations 6 and 7 cycles apart, and the sequential reference with the SYN
-# proxy and its cover run, run by make formal-deep outside CI. Each of them
-# alone takes longer than a third of the CI budget on a loaded machine.
+# The deeper form of ftab_forward, the flow-table proofs of operations 6 and
+# 7 cycles apart, the sequential reference with the SYN proxy and its cover
+# run, and the forwarding properties with the proxy harness, run by make
+# formal-deep outside CI. Each of them alone takes longer than a third of the
+# CI budget on a loaded machine.
 FORMAL_DEEP_PROOFS := \
   ftab_forward_deep:ftab.sby:forward_deep \
   ftab_forward7:ftab.sby:forward7 \
   ftab_seq7:ftab.sby:seq7 \
   ftab_seq_proxy:ftab.sby:seq_proxy \
-  ftab_reach_proxy:ftab.sby:reach_proxy
+  ftab_reach_proxy:ftab.sby:reach_proxy \
+  ftab_forward_proxy:ftab.sby:forward_proxy
 
 # Proofs that find a known fault of the design, run by make formal-known
 # outside CI. Each has an entry in the known issues.
-FORMAL_KNOWN_PROOFS := \
-  ftab_forward_proxy:ftab.sby:forward_proxy
+FORMAL_KNOWN_PROOFS :=
 
 proof_name = $(word 1,$(subst :, ,$(1)))
 proof_file = $(word 2,$(subst :, ,$(1)))
@@ -90,8 +91,8 @@ formal-run-$(1):
 	processor=$$$$(sed -n 's/.*summary: Elapsed process time \[H:MM:SS (secs)\]: [0-9:]* (\([0-9]*\)).*/\1/p' \
 	  $(FORMAL_BUILD)/$(1).log | tail -1); \
 	if [ $$$$status -eq 0 ] && [ "$$$$result" = PASS ]; then verdict=pass; \
-	else verdict="FAIL ($$$${result:-no result})"; fi; \
-	line="$$$$verdict, $$$$kind, engine $$$${engine:-none}, $$$${elapsed:-?} s ($$$${processor:-?} s of processor time)"; \
+	else verdict="FAIL ($$$${result:-no result})"; processor=; fi; \
+	line="$$$$verdict, $$$$kind, engine $$$${engine:-none}, $$$${elapsed:-?} s$$$${processor:+ ($$$$processor s of processor time)}"; \
 	echo "$$$$line" > $(FORMAL_BUILD)/$(1).result; \
 	echo "formal $(1): $$$$line"; \
 	if [ "$$$$verdict" != pass ]; then \
