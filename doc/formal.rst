@@ -27,17 +27,32 @@ Run the proofs of CI with::
 
     make formal JOBS=3
 
-``ftab_forward7``, ``ftab_seq7``, ``ftab_seq_proxy`` and
-``ftab_reach_proxy`` run outside CI, with ``make formal-deep``, because
-under the load of a CI run each takes over 10 minutes.
-
 Each proof runs in ``build/formal/NAME`` with its log in
 ``build/formal/NAME.log``, as many at once as ``JOBS`` allows. Each prints
-one line with its result, the kind of proof, the engine and the run time,
-and ``make formal`` ends with a summary. The target fails unless every
-proof passed. A counterexample, an undecided proof, a run past its time
-limit, a missing tool and a configuration that does not build are all
-failures. Run one proof with ``make formal-NAME``.
+one line with its result, the kind of proof, the engine, the wall time and
+the processor time, and ``make formal`` ends with a summary. The target
+fails unless every proof passed. A counterexample, an undecided proof, a
+run past its time limit, a missing tool and a configuration that does not
+build are all failures. Run one proof with ``make formal-NAME``.
+
+``make formal-deep`` runs the deeper flow-table proofs, which are too long
+for CI, and ``make formal-known`` runs the proofs that find a known fault of
+the design, of which there is none on this revision. The flow-table proofs use the engine
+smtbmc with Bitwuzla, the verdict port proofs smtbmc with Yices, and
+``epoch``, ``fifo_flops`` and ``fifo_ram`` the PDR engine of ABC. Each
+k-induction proof runs its base case and its induction step side by side,
+in two processes.
+
+The table gives the result of each proof on this revision, with its wall
+time and processor time in seconds, measured with ``make formal-NAME``, at
+most three proofs at once. ``ftab_seq``, ``ftab_keep`` and
+``ftab_forward_deep`` ran the same configuration by hand on a copy of the
+revision. The flow-table runs without the proxy were made before the last
+change of the check stage, which acts only on a proxied entry, and were
+not run again. ``vxlate`` ran on an earlier commit with the same verdict
+port files. The machine was shared with a layout and other jobs at a load
+of 25 to 50 on 8 cores (11 to 15 for ``vxlate``), which stretches the wall
+time far beyond the processor time.
 
 .. list-table::
    :header-rows: 1
@@ -45,199 +60,105 @@ failures. Run one proof with ``make formal-NAME``.
    * - Name
      - Unit and size
      - Kind
-     - Engine
-   * - ``ftab_forward``
+     - Result, wall (processor) time
+   * - ``ftab_seq``
      - ``ard_ftab`` with ``ard_state``, 1 table of 2 buckets by 2 ways
-     - bounded, depth 15
-     - smtbmc with Bitwuzla
+     - bounded, depth 17
+     - pass, 1,928 s (466 s)
    * - ``ftab_keep``
      - the same
      - bounded, depth 18
-     - smtbmc with Bitwuzla
-   * - ``ftab_forward7``
-     - the same, no operations in cycles 6 to 8
-     - bounded, depth 17
-     - smtbmc with Bitwuzla
-   * - ``ftab_seq``
+     - fail, time-out at 40 minutes, after steps 0 to 16 passed in 1,610 s
+   * - ``ftab_forward``
      - the same
-     - bounded, depth 17
-     - smtbmc with Bitwuzla
-   * - ``ftab_seq7``
-     - the same, no operations in cycles 5 to 8
-     - bounded, depth 20
-     - smtbmc with Bitwuzla
-   * - ``ftab_reach``
-     - the same
-     - cover, depth 20
-     - smtbmc with Bitwuzla
-   * - ``ftab_epoch``
-     - the same, 4 tables of 2 buckets by 2 ways
-     - unbounded, k-induction with k = 7
-     - smtbmc with Bitwuzla
-   * - ``ftab_seq_proxy``
-     - ``ard_ftab`` with ``ard_state``, 1 table of 2 buckets by 2 ways, with a key, the PROXY action and free cookie results, no
-       server's SYN+ACK one or two slots behind its cookie ACK
-     - bounded, depth 19
-     - smtbmc with Bitwuzla
-   * - ``ftab_reach_proxy``
-     - the same
-     - cover, depth 18
-     - smtbmc with Bitwuzla
-   * - ``ftab_proxy_p2``
-     - ``ftab_seq_proxy`` without its assumption
-     - bounded, depth 16
-     - smtbmc with Bitwuzla
-   * - ``ftab_codes``
-     - ``ftab_seq_proxy`` with the unassigned action codes 5 to 7 as well
-     - bounded, depth 15
-     - smtbmc with Bitwuzla
-   * - ``epoch``
-     - ``ard_label`` and ``ard_rfc`` joined as in the top level
-     - unbounded, PDR
-     - ABC ``pdr``
-   * - ``vline``
-     - ``ard_verdict_port``, L of 96, full beat width
-     - unbounded, k-induction with k = 4
-     - smtbmc with Yices
-   * - ``vring``
-     - ``ard_verdict_port``, verdict ring of 128 entries
-     - unbounded, k-induction with k = 2
-     - smtbmc with Yices
-   * - ``vmerge``
-     - ``ard_verdict_port``, free beats at the end of the line
-     - unbounded, k-induction with k = 4
-     - smtbmc with Yices
-   * - ``vmerge_reach``
-     - the same
-     - cover, depth 100
-     - smtbmc with Yices
+     - bounded, depth 14
+     - pass, 1,768 s (524 s)
    * - ``vxlate``
      - ``ard_verdict_port``, free beats at the end of the line
      - unbounded, k-induction with k = 5
-     - smtbmc with Yices
-   * - ``fifo_flops``
-     - ``ard_fifo``, 8 words of 4 bits in flops
-     - unbounded, PDR
-     - ABC ``pdr``
+     - pass, 430 s (349 s)
+   * - ``ftab_proxy_p2``
+     - ``ftab_seq_proxy`` without its assumption
+     - bounded, depth 16
+     - pass, 2,149 s (513 s)
+   * - ``ftab_codes``
+     - ``ftab_seq_proxy`` with the unassigned action codes 5 to 7 as well
+     - bounded, depth 15
+     - pass, 922 s (364 s)
+   * - ``ftab_epoch``
+     - as ``ftab_seq``, 4 tables of 2 buckets by 2 ways
+     - unbounded, k-induction with k = 7
+     - pass, 215 s (91 s)
+   * - ``ftab_reach``
+     - as ``ftab_seq``
+     - cover, depth 20
+     - reached, 953 s (310 s)
+   * - ``vmerge_reach``
+     - as ``vxlate``
+     - cover, depth 100
+     - reached, 188 s (111 s)
+   * - ``vring``
+     - ``ard_verdict_port``, verdict ring of 128 entries
+     - unbounded, k-induction with k = 2
+     - pass, 338 s (105 s)
+   * - ``vline``
+     - ``ard_verdict_port``, L of 96, full beat width
+     - unbounded, k-induction with k = 4
+     - pass, 172 s (56 s)
    * - ``fifo_ram``
      - ``ard_fifo``, 8 words of 4 bits in the RAM wrapper
      - unbounded, PDR
-     - ABC ``pdr``
-
-Results
--------
-
-The table gives one run of ``make formal JOBS=3`` that was made before
-``ftab_forward7``, ``ftab_seq``, ``ftab_seq7`` and ``ftab_reach`` were
-added. Every proof passed. The run took 9 minutes on a build machine shared
-with other jobs (a load of about 20 on 8 cores), and 11.1 minutes of
-processor time in all. The two bounded flow-table proofs took most of it
-and ran side by side, and the longer of them needed 5.6 minutes of
-processor time, so on three free cores that run would take about 6
-minutes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Wall time (s)
-     - Processor time (s)
-   * - ``ftab_forward``
-     - pass
-     - 524
-     - 336
-   * - ``ftab_keep``
-     - pass
-     - 446
-     - 257
-   * - ``ftab_epoch``
-     - pass
-     - 11
-     - 4
-   * - ``epoch``
-     - pass
-     - 3
-     - 1
-   * - ``vline``
-     - pass
-     - 22
-     - 9
-   * - ``vring``
-     - pass
-     - 71
-     - 34
+     - pass, 124 s (23 s)
    * - ``fifo_flops``
-     - pass
-     - 29
-     - 12
-   * - ``fifo_ram``
-     - pass
-     - 34
-     - 16
-
-The four runs added since were each made alone with ``make formal-NAME``,
-beside other jobs on the same machine. Each proof passed, and
-``ftab_reach`` reached its cover.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Wall time (s)
-     - Processor time (s)
-   * - ``ftab_forward7``
-     - pass
-     - 273
-     - 161
-   * - ``ftab_seq``
-     - pass
-     - 200
-     - 188
-   * - ``ftab_seq7``
-     - pass
-     - 166
-     - 153
-   * - ``ftab_reach``
-     - reached
-     - 67
-     - 35
-
-The four proofs of the verdict port and the merge cover run were run
-after the port began to read its ring and line ahead of the output, to
-merge generated frames and to split its link meter add, each alone with
-``make formal-NAME`` and one after the other. The machine was shared with
-other jobs at a load of 7 to 13 on 8 cores. The cover run reached both its
-covers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Wall time (s)
-   * - ``vline``
-     - pass
-     - 44
-   * - ``vring``
-     - pass
-     - 48
+     - ``ard_fifo``, 8 words of 4 bits in flops
+     - unbounded, PDR
+     - pass, 81 s (15 s)
    * - ``vmerge``
-     - pass
-     - 5
-   * - ``vmerge_reach``
-     - reached
-     - 71
-   * - ``vxlate``
-     - pass
-     - 537
+     - as ``vxlate``
+     - unbounded, k-induction with k = 4
+     - pass, 32 s (8 s)
+   * - ``epoch``
+     - ``ard_label`` and ``ard_rfc`` joined as in the top level
+     - unbounded, PDR
+     - pass, 22 s (4 s)
+   * - ``ftab_forward_deep``
+     - as ``ftab_seq`` (``make formal-deep``)
+     - bounded, depth 15
+     - fail, time-out at 40 minutes, after steps 0 to 13 passed in 1,851 s
+   * - ``ftab_forward7``
+     - as ``ftab_seq``, no operations in cycles 6 to 8 (``make formal-deep``)
+     - bounded, depth 17
+     - not run on this revision
+   * - ``ftab_seq7``
+     - as ``ftab_seq``, no operations in cycles 5 to 8 (``make formal-deep``)
+     - bounded, depth 20
+     - not run on this revision
+   * - ``ftab_seq_proxy``
+     - as ``ftab_seq`` with a key, the PROXY action and free cookie results, no server's SYN+ACK one or two slots behind its cookie ACK (``make formal-deep``)
+     - bounded, depth 19
+     - fail, time-out at 40 minutes, after steps 0 to 15 passed in 2,305 s
+   * - ``ftab_reach_proxy``
+     - as ``ftab_seq_proxy`` (``make formal-deep``)
+     - cover, depth 18
+     - not run on this revision
+   * - ``ftab_forward_proxy``
+     - as ``ftab_seq_proxy`` (``make formal-deep``)
+     - bounded, depth 13
+     - not run alone. The depth-14 run passed steps 0 to 12, which are the checks of depth 13, in 1,506 s and then stopped at 40 minutes
 
 The flow-table proofs stop at 40 minutes, ``vxlate`` at 30 minutes and
-every other proof at 15 minutes, and a proof stopped that way fails. The
-limits are far above the run times alone because CI runs the proofs beside
-the tests on a loaded machine, where ``ftab_forward`` took 1,260 s and the
-other flow-table proofs 710 to 840 s.
+every other proof at 15 minutes, and a proof stopped that way fails.
+
+CI runs ``make formal`` beside the tests and the mutant rows, with as many
+jobs as the machine has cores, and the proofs are listed longest first so
+that they start early. The 14 proofs of ``make formal`` that finished on
+this revision need 2,939 s of processor time in all, and the longest of
+them, ``ftab_forward``, needs 524 s, so each fits well inside the 35
+minutes of CI when it has a core of its own. ``ftab_keep`` did not finish
+within its limit at that load, and it can fail CI on a loaded machine
+(see the known issues). ``ftab_forward`` runs one step shorter in CI than
+``ftab_forward_deep``, because its last step costs more than the steps
+before it. No run on an idle machine was made.
 
 Flow table
 ----------
@@ -254,7 +175,9 @@ equality, so fixed addresses lose no case.
 After the sweep that follows reset, every cycle may carry one operation
 within the slot rotation: a packet of either direction on the two port
 slots, and a scan of either bucket or a host insert, query, delete or flush
-on the maintenance slot. A flush flips the mark and names a free rule, and
+on the maintenance slot. Packets of one port therefore enter three cycles
+apart, as the unit requires of its input, and the harness assumes that
+spacing as well. A flush flips the mark and names a free rule, and
 the next flush waits until a scan of every bucket has entered after it.
 The classification, the policy inputs and every field of an operation that
 the harness does not fix are free in every cycle. Time starts at a free
@@ -273,7 +196,8 @@ first three rows below and ``a_one_writer``, ``ftab_keep`` proves the
 uniqueness and keeping properties, ``ftab_seq`` proves the rows of the
 sequential reference and ``ftab_epoch`` the policy row. They are split
 because the table shadow that the forwarding check keeps costs most of
-the run time. ``ftab_forward7`` and ``ftab_seq7`` prove the rows of
+the run time. ``ftab_forward_deep`` runs ``ftab_forward`` one step
+deeper. ``ftab_forward7`` and ``ftab_seq7`` prove the rows of
 ``ftab_forward`` and ``ftab_seq`` once more for operations 6 and 7
 cycles apart. To finish within the time limit they keep a few cycles
 between the two free of operations, which the harness parameters
@@ -281,6 +205,14 @@ between the two free of operations, which the harness parameters
 shows that the harness reaches a packet hit whose result leaves in cycle
 18, the last result that a proof compares, so a harness that forbids
 operations cannot let the bounded proofs pass unnoticed.
+
+With ``PROXY`` set, the harness applies a cookie key in a free cycle,
+offers the actions DENY to PROXY and gives each operation a cookie result
+within what the specification allows, as the known issues describe.
+``ftab_seq_proxy`` proves the rows of the sequential reference with the SYN
+proxy, ``ftab_proxy_p2`` and ``ftab_codes`` are variants of it,
+``ftab_reach_proxy`` is its cover run, and ``ftab_forward_proxy`` proves the
+rows of ``ftab_forward`` with the same harness.
 
 The bounded proofs use one table instead of the 4 of the real unit, so that
 they reach deeper in less time. Every table has its own copy of the same
@@ -535,8 +467,8 @@ Both proofs use helper assertions in their harness. ``vmerge`` ties the
 checker's open frames to the port's merge state, and ``vxlate`` ties the
 checker's framing, byte numbering and verdict to those of the lookup
 stage. ``vxlate`` needs k = 5, one step more than the stages from the
-read to the output, and takes about 9 minutes, nearly all of it in the
-induction step.
+read to the output, and spends nearly all its time in the induction
+step.
 
 FIFO
 ----

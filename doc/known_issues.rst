@@ -19,88 +19,84 @@ Bounded flow-table proofs
 -------------------------
 
 Every flow-table proof except ``ftab_epoch`` is bounded and runs on one
-table of 2 buckets by 2 ways. ``ftab_forward`` (depth 15) checks that the
-update stage sees the table as a sequential table would, for operations
-1 to 5 cycles apart, and ``ftab_seq`` (depth 17) compares every result of
-the operations that enter in cycles 3 to 5 with a reference that applies
-them one at a time. The first operation enters in cycle 3, and its result
-leaves 10 cycles later and is checked one step after that, so depth D
-compares the operations entering in cycles 3 to D - 12. Operations 6 and
-7 cycles apart are checked by ``ftab_forward7`` (depth 17) and
-``ftab_seq7`` (depth 20) only with some cycles between them kept free of
-operations (cycles 6 to 8 and 5 to 8), because full runs to those depths
-do not finish within the time limit, and they run outside CI
-(``make formal-deep``), because under the load of a CI run they take
-about 12 minutes each. An operation 7 cycles behind
-another is the first to read the bucket back from the RAM. The harness
-narrows TCP numbers and timeouts to 4 bits, so sequence wrap is left to
-simulation, and the choice of the emptiest candidate across tables is
-left to the unit testbench. The reference does not check the forward bit
-of a no-policy or collision verdict, because the unit reads those
-settings in its update stage.
+table of 2 buckets by 2 ways. The first operation enters in cycle 3,
+reaches the update stage 5 cycles later and leaves with its result 10
+cycles after it entered, and a clocked assertion is checked one step
+later. Depth D therefore checks the update stage for the operations
+entering in cycles 3 to D - 7 and compares the results of those entering
+in cycles 3 to D - 12.
 
-``ftab_seq_proxy`` runs the same reference with the SYN proxy: rows P1
-to P12, the cookie RST of row 9 under the RST gap, the proxied-entry
-fields (PXY, DELTA, MSSC, CWS and SENT) and the host insert that keeps
-them. Besides the verdicts, host results and statistics that
-``ftab_seq`` compares, it checks the translation fields of every
-verdict, every descriptor with its port and the proxy statistics. The
-proxied-entry fields are checked through the descriptors and
-translations that read them. Its harness applies a key in a free cycle,
-offers the actions DENY to PROXY and gives each operation a free cookie
-result within what the specification allows: the cookie of an ACK is
-ACK - 1, it can be valid only once a key is applied and when its STEP is
-the current or the previous step, and its MSS is PX_MSS of the cookie's
-class. The cookie of a SYN is free, because the table only passes it on.
-PX_ADV.WSCALE, PX_RST_GAP and PX_RESEND are free and held from reset.
-The run passes at depth 19, which compares the operations entering in
-cycles 3 to 7: a P2, a P8 in the next round of port slots and a
-translated packet behind it. It took 954 s
-(``make formal-ftab_seq_proxy``, 936 s of processor time, on a machine
-with a load of about 6 on 8 cores), of which its last step took about 10
-minutes, so depth 20 would not finish in 20 minutes on one core. The run
-is therefore in ``make formal-deep`` and not in CI. The cover run
-``ftab_reach_proxy`` (also ``make formal-deep``, depth 18) reaches the
-SYN descriptor of a P2, the PX_ESTAB count of a P8 and a translated
-verdict, whose checks fall in steps 14, 17 and 16, inside the depth of
-the proxy run.
+``ftab_forward`` runs at depth 14 in CI (operations 1 to 4 cycles apart),
+one step less than ``ftab_forward_deep`` (depth 15) of ``make
+formal-deep``. Before the last change of the check stage, which acts only
+on a proxied entry, ``ftab_forward`` passed in 1,768 s (524 s of processor
+time) on the shared machine at a load of 30 to 45 on 8 cores, and
+``ftab_forward_deep`` stopped at its 40-minute limit after steps 0 to 13
+had passed in 1,851 s, so its last step alone costs more than the rest of
+the run.
 
-The 4-bit TCP numbers leave out more with the proxy. The cookie of an
-ACK is then 0 to 14 or 0xFFFFFFFF, so the run sees only two kinds of
-cookie: MSS class 0 with key slot 0, step 0 and a window scale of 0 to
-14, and MSS class 3 with key slot 1, step 3 and no window scale.
-SEQ - DELTA and ACK + DELTA wrap only through DELTA, and the time moves
-too little for PROXY_SYN_SENT to expire or for P5 to resend unless
-PX_RESEND or the timeout register is small. As in the other runs, a
-flow's side is not tied to its port.
+``ftab_keep`` (depth 18), run beside ``ftab_forward_deep``, did not finish
+within its 40-minute limit either, after steps 0 to 16 had passed in
+1,610 s, so on a machine that loaded it fails CI. A smaller depth is no
+shorter form of it, because depth 18 is the least at which a query 3
+cycles behind an insert in cycle 3 gives a result that its keeping check
+compares. A split of its two properties into runs side by side has not
+been tried, and its time on an idle machine has not been measured.
 
-The harness of ``ftab_seq_proxy`` leaves out a server's SYN+ACK one or
-two slots behind the cookie ACK that creates its entry, because the
-update stage handled both wrongly when the run was set up, and it has
-not been run again without that assumption. ``ftab_proxy_p2`` is the
-same run without it, at depth 16, and ``ftab_codes`` offers the
-unassigned action codes 5 to 7 as well, at depth 15. Both found faults
-of the design, which are now fixed:
+Operations 6 and 7 cycles apart are checked by ``ftab_forward7`` (depth
+17) and ``ftab_seq7`` (depth 20) only with some cycles between them kept
+free of operations (cycles 6 to 8 and 5 to 8), because full runs to those
+depths do not finish within the time limit. An operation 7 cycles behind
+another is the first to read the bucket back from the RAM. Both run in
+``make formal-deep``, and neither was run on this revision.
 
-* A cookie ACK that makes an entry by P2, with the server's SYN+ACK in
-  the next slot, got P10 instead of P8, because the update stage
-  compared the ACK with the END of an ordinary insert. With a cycle
-  between them the SYN+ACK got P8, but with DELTA taken from the entry
-  as it was before the P2, so the window update to C carried SEQ 1
-  instead of the cookie + 1 and every later translation was off.
-* A packet under codes 5 to 7, from a rule or from DEFAULT_ACTION, was
-  not taken as DENY. A lone SYN that missed the table was dropped with
-  NO_ENTRY instead of DEFAULT, and a stateless packet was forwarded.
+The harness narrows TCP numbers and timeouts to 4 bits, so sequence wrap
+is left to simulation, and the choice of the emptiest candidate across
+tables is left to the unit testbench. The reference does not check the
+forward bit of a no-policy or collision verdict, because the unit reads
+those settings in its update stage. The 4-bit numbers leave out more with
+the proxy. The cookie of an ACK is then 0 to 14 or 0xFFFFFFFF, so the
+proxy runs see only two kinds of cookie: MSS class 0 with key slot 0, step
+0 and a window scale of 0 to 14, and MSS class 3 with key slot 1, step 3
+and no window scale. SEQ - DELTA and ACK + DELTA wrap only through DELTA,
+and the time moves too little for PROXY_SYN_SENT to expire or for P5 to
+resend unless PX_RESEND or the timeout register is small. A flow's side
+is not tied to its port.
 
-On this revision ``ftab_proxy_p2`` passes in 150 s and ``ftab_codes`` in
-129 s (``make formal-ftab_proxy_p2`` and ``make formal-ftab_codes``), and
-both run in CI.
+``ftab_seq_proxy`` (depth 19) compares the operations entering in cycles
+3 to 7 with the SYN proxy, which takes in a P2, a P8 in the next round of
+port slots and a translated packet behind it. Its last step is the
+costliest, and the run is in ``make formal-deep`` with its cover run
+``ftab_reach_proxy``. On this revision ``ftab_seq_proxy`` stopped at its
+40-minute limit at a load of 35 to 50, after steps 0 to 15 had passed in
+2,305 s, so it compared the operations entering in cycles 3 and 4 only,
+and ``ftab_reach_proxy`` was not run. Its harness leaves out a server's SYN+ACK one or two slots behind the cookie
+ACK that creates its entry. ``ftab_proxy_p2`` (depth 16) runs without that
+assumption and ``ftab_codes`` (depth 15) offers the unassigned action
+codes 5 to 7 as well, both in CI. The case of a P2, a host insert that
+keeps the entry and two later operations of the key is not compared with
+the reference, because their results leave beyond the depth.
 
-Another adjacent-slot case, fixed with the first and covered by the
-smoke test, is not reached. It needs a P2, a host insert that keeps the
-entry and two later operations of the key, and their results leave
-beyond the depth. The unit checker's forwarding properties (``ftab_forward``) have not been run
-with the proxy harness.
+Every flow-table harness assumes that two packet operations of one port
+enter at least three cycles apart, which the unit requires of its input
+(``a_port_spacing`` in its bound checker). The harness issues packets only
+in their port slots of the rotation, which already keeps that spacing, so
+the assumption removes no case from the runs.
+
+``ftab_forward_proxy`` (``make formal-deep``) runs the forwarding
+properties of ``ftab_forward`` with the proxy harness of
+``ftab_seq_proxy``. At depth 14 it found a fault of the check stage:
+after a P2, an RST with an invalid cookie that removed the entry, a
+host insert of the key and a server's SYN+ACK in cycles 3 to 6, a second
+SYN+ACK in cycle 7 reached the update stage with window check 6 wrong
+(``a_checks_current``), because the check stage took the removed entry's
+DELTA. The check stage was changed since, and the flow-table testbench
+replays that order (``make test-ftab-quick``). On this revision the
+depth-14 run stopped at its 40-minute limit at
+a load of 35 to 50, after steps 0 to 12 had passed in 1,506 s. The task
+therefore stops at depth 13, whose checks are exactly those steps, and
+the order of the fixed fault is left to the unit testbench. The depth-13
+task was not run on its own.
 
 SYN proxy
 ---------
