@@ -386,12 +386,9 @@ each of the cookie unit, the frame builder, the output merge with link
 meter and the proxy rows. Every row that ran on the current RTL was
 killed, except the two that are waived (m17, whose equivalence proof no
 longer finishes, and m47, which no test written from the specification
-can kill). The mutation document says which rows ran on which RTL. ``make formal`` runs eleven proofs and the two cover runs
-listed below, and ``make formal-deep`` the proofs ``ftab_forward7`` and
-``ftab_seq7`` outside CI. In the last run of the CI command, made before
-``vmerge`` and ``vxlate`` were added, all eleven proofs then listed passed
-and the cover run was reached, with ``ftab_forward7`` and ``ftab_seq7``
-still among them.
+can kill). The mutation document says which rows ran on which RTL. ``make formal``
+runs the proofs of CI and ``make formal-deep`` the deeper ones outside
+CI, both listed in the formal proofs document.
 
 Running coverage
 ----------------
@@ -492,10 +489,6 @@ stopped.
    * - Excluded points
      - The two case defaults and the constant functions listed in
        ``exclusions.txt``
-   * - Time
-     - The whole CI command (lint, elab, test, coverage, formal and
-       mutants run side by side) took 13 minutes 26 seconds from empty
-       builds on 8 idle cores
 
 The eight line points and three branch points not reached are listed at
 the end of ``report.txt``. They are not excluded, because a test could reach
@@ -969,31 +962,31 @@ four-state test named in the last column.
    * - ``ftab_forward``
      - The flow table's update stage sees every older write, with the
        window checks prepared from it (forwarding), at 1 table
-     - bounded, depth 15
+     - bounded
      - ``formal_ftab_4state`` with the unit checker
    * - ``ftab_keep``
      - No key is held twice, and a host entry stays until a removing
        operation, at 1 table
-     - bounded, depth 18
+     - bounded
      - ``formal_ftab_4state``
    * - ``ftab_forward7``
      - The same as ``ftab_forward`` for operations 6 and 7 cycles apart,
        with cycles 6 to 8 free of operations
-     - bounded, depth 17
+     - bounded
      - ``formal_ftab_4state`` with the unit checker
    * - ``ftab_seq``
      - Every verdict, host result and statistics increment is that of a
        table that applies the operations one at a time, at 1 table
-     - bounded, depth 17
+     - bounded
      - ``formal_ftab_4state``
    * - ``ftab_seq7``
      - The same for operations 6 and 7 cycles apart, with cycles 5 to 8
        free of operations
-     - bounded, depth 20
+     - bounded
      - ``formal_ftab_4state``
    * - ``ftab_reach``
      - The harness reaches a packet hit whose result leaves in cycle 18
-     - cover, depth 20
+     - cover
      - none
    * - ``ftab_epoch``
      - The flow table decides with the policy state of each operation's own
@@ -1023,7 +1016,7 @@ four-state test named in the last column.
    * - ``vmerge_reach``
      - The merge harness reaches a two-beat generated frame and a
        generated beat right after a forwarded frame
-     - cover, depth 100
+     - cover
      - none
    * - ``vxlate``
      - A sent beat differs from the beat read from the line only in the
@@ -1036,44 +1029,8 @@ four-state test named in the last column.
      - unbounded (PDR)
      - ``formal_fifo_4state``
 
-The flow-table proofs other than ``ftab_epoch`` are bounded, because an
-induction would need an invariant for every register of the pipeline and
-for the wide entries of the table. Their depths count cycles from reset.
-The reset and the sweep of the 2 buckets take cycles 0 to 2, so the first
-operation enters in cycle 3. An operation that enters in cycle c reads the
-RAM in cycle c, is in the update stage in cycle c + 5, writes back in
-cycle c + 6 and gives its result in cycle c + 8. Forwarding covers the 6
-older operations in the four stages after the read, the update stage, the
-write-back stage and the stage after it, whose write reaches the RAM in
-the cycle of the read. An operation 7 or more cycles younger reads the
-written RAM.
-
-A clocked assertion fails in the step after the one whose values break
-it, so a proof of depth d checks the values of cycles 0 to d - 2. The
-harness steps the time first for an operation that enters in cycle 10,
-so the operations that ``ftab_forward`` and ``ftab_seq`` check share one
-microsecond, and only the other bounded proofs reach an operation after
-a time step.
-
-``ftab_forward`` (depth 15) checks the view of every operation that
-enters in cycles 3 to 8 at its update stage, which it reaches in cycles
-8 to 13. These six operations meet every forwarding distance from 1 to 5
-cycles, which includes back-to-back packets of one flow from the two
-ports and every spacing of one to four cycles on one bucket.
-``ftab_forward7`` (depth 17) allows operations in cycles 3 to 5, 9 and
-10 only. Among them are the write-back forwarding (distance 6) and the
-first read of a bucket written back to the RAM (distance 7, from cycle 3
-to cycle 10).
-
-``ftab_keep`` (depth 18) checks the write of every operation that enters
-in cycles 3 to 10, eight operations that meet every forwarding distance
-and the RAM path, for a key held twice. Its keeping check needs a host
-insert, a query of the same key in a later maintenance slot and the
-query's result 8 cycles after that, so the depth allows an insert in
-cycles 3 to 5 and its query three cycles later, up to cycle 8.
-
-``ftab_seq`` (depth 17) compares the results of the operations that
-enter in cycles 3 to 7, which leave in cycles 11 to 15. ``ftab_seq7``
-(depth 20) compares the results of operations in cycles 3, 4, 9 and 10,
-so the one in cycle 10 reads back from the RAM what the one in cycle 3
-wrote.
+The proofs with the SYN proxy (``ftab_proxy_p2``, ``ftab_codes``,
+``ftab_seq_proxy``, ``ftab_reach_proxy`` and ``ftab_forward_proxy``) run
+the same checkers as ``ftab_seq`` and ``ftab_forward`` with the proxy
+harness. The formal proofs document gives every depth, the operations
+that each depth reaches and the result and time of each run.
