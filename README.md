@@ -12,9 +12,9 @@ specified in [doc/interface.rst](doc/interface.rst), and software uses
 the register header [include/ard_regs.h](include/ard_regs.h).
 
 This revision is release 1.0 (see `VERSION`) with the SYN proxy added.
-The whole design meets 450 MHz in synthesis. The flow table alone and
-the layout at reduced size do not yet meet their targets, and
-[doc/known_issues.rst](doc/known_issues.rst) lists these and every other
+The whole design and each unit run alone meet 450 MHz in synthesis. The
+layout at reduced size has not been completed with the SYN proxy, and
+[doc/known_issues.rst](doc/known_issues.rst) lists this and every other
 open item.
 
 ## Block diagram
@@ -108,13 +108,13 @@ sequence.
 | `test-tb_proxy_mix` | proxied and ordinary connections at random on both ports, every frame equal to the model's | met at seeds 1 to 3: at seed 1, 57,866 frames, 515 proxied and 513 direct connections and 5,043 generated frames |
 | `test-tb_proxy_mix_race` | a cookie ACK and the server's SYN+ACK in the next slot | met: the window update carries the cookie + 1 |
 | `tb-proxy-mix-full` (outside CI) | same as `test-tb_proxy_mix`, 1,000 clients over 4,000,000 cycles | met: 743,163 frames, 7,696 proxied and 10,092 direct connections, every frame, verdict and statistic equal to the model's |
-| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met: worst setup slack +56.1 ps, 1,758,700 cells and 3,640 RAM macros in 2.65 mm2 |
-| `syn-ftab` (outside CI) | flow table alone at 450 MHz | not met: -128.2 ps over 102 endpoints, not rerun after the action-code fix |
-| `syn-parse`, `syn-label` (outside CI) | parser and label search alone at 450 MHz | met: +222.5 ps and +358.1 ps |
-| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met, on the revision before the flow table's adjacent-slot fixes: 0 DRC violations, 0 unrouted nets, setup +4.8 ps (WC) and +533.2 ps (BC), hold +27.0 ps (WC) and +6.3 ps (BC), but 23 nets with no driver; 1,098,459 cells and 342 macros at 43.9 % utilization |
-| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not met, on the layout's revision: all 12 units proved, the top refused on a net with no driver |
-| `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | not met, on the layout's revision: every unit and the top proved but `u_verdict`, which had no answer in 30 minutes |
-| `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the synthesized and the routed netlist of the layout's revision |
+| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met: worst setup slack +33.1 ps (the flow table's update loop into its response registers), no failing endpoint, 1,770,241 cells and 3,640 RAM macros in 2.65 mm2 |
+| `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +89.9 ps, no failing endpoint, 561,853 cells |
+| `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +222.5, +401.9, +231.0, +389.5 and +518.8 ps |
+| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met: the layout with the SYN proxy has not been completed on this revision (see the known issues) |
+| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not run: no routed netlist of this revision |
+| `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_verdict` in 1,668 s |
+| `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the synthesized netlist: the salted smoke test with 0 errors, every control output known for 200 cycles after reset. Not run on a routed netlist of this revision |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met: 99.0 % of lines (780 of 788), 99.5 % of branches (1,045 of 1,050), 146 of 146 cover points |
 | `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch, generated frames and translation | 13 proofs pass and 2 cover runs are reached: delay line, verdict ring, label and RFC epoch, flow-table epoch, both FIFOs, output merge (`vmerge`) and translation (`vxlate`) unbounded, and on a 2-bucket, 2-way flow table forwarding bounded at depth 15, uniqueness at 18, the sequential reference at 17, with the SYN proxy at 16 (`ftab_proxy_p2`) and with action codes 5 to 7 at 15 (`ftab_codes`) |
