@@ -347,24 +347,22 @@ Layout at reduced size
 
 ``make pnr`` lays out ``ard_top`` with the reduced table sizes of
 ``REDUCED_PARAMS`` in the Makefile. With the SYN proxy its netlist holds
-793,840 cells, of which 236,524 are registers, and 342 RAM macros, far
-above the 40,000 cells aimed at for the reduced build. Most registers
-sit in the parsers, the hash, the cookie unit, the flow-table pipeline
-and the label lines, whose widths do not depend on the table sizes, so
-no choice of sizes brings the whole top below that figure. The whole top
-is laid out rather than each unit alone, because the hold misses of the
-earlier layouts were at the ports of the top. Synthesis and layout keep
-the twelve unit instances as modules with the ports of their text, so
-that the routed netlist can be proved equal to its RTL unit by unit.
+819,658 cells, of which 236,213 are registers, and 342 RAM macros, far
+above the 40,000 cells aimed at for the reduced build. Most
+registers sit in the parsers, the hash, the cookie unit, the flow-table
+pipeline and the label lines, whose widths do not depend on the table
+sizes, so no choice of sizes brings the whole top below that figure. The
+whole top is laid out rather than each unit alone, because the hold
+misses of the earlier layouts were at the ports of the top. Synthesis
+and layout keep the twelve unit instances as modules with the ports of
+their text, so that the routed netlist can be proved equal to its RTL
+unit by unit.
 
-One attempt of ``make pnr`` ran with the SYN proxy, on the revision
-before the flow table's adjacent-slot and action-code fixes and the
-timing changes of the flow table, the cookie unit and the output merge
-(called the layout's revision below), and it has not been repeated on
-this one. It closes timing and
-routing, and it fails ``make pnr-report`` on 23 nets with no driver in
-the routed netlist, so the layout target is still missed. The figures
-below are from ``make pnr-report`` on that attempt.
+The layout target is still missed. Its best figures come from the first
+layout with the SYN proxy, on an older revision, which routed every net
+with no router DRC violation and met setup and hold at both corners, but
+failed ``make pnr-report`` on 23 nets with no driver (see the hook
+below), so its top could not be proved equal to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -379,80 +377,70 @@ below are from ``make pnr-report`` on that attempt.
      - +27.0
      - +6.3
 
-The layout has no router DRC violation and no unrouted net, and holds
-1,098,459 standard cells and 342 macros, 267,993 um2 of cells in a core
-of 611,061 um2 (43.9 % utilization). Its routed netlist has no floating
-cell input, no open unit pin and no unknown cell. The stages of the flow
-took 110 minutes on three cores of a loaded machine, with a peak of
-16.6 GB in detailed routing, and synthesis took another 11 minutes. The
-first run of the routing stage was killed by the kernel at 15.7 GB when
-the machine ran out of memory, and the stock flow was started again on
-the same folder, from the database of global routing and with the same
-settings. That killed run (13 minutes) is not counted above.
+That layout held 1,098,459 standard cells and 342 macros, 267,993 um2
+of cells in a core of 611,061 um2 (43.9 % utilization). Its stages took
+110 minutes on three cores, with a peak of 16.6 GB in detailed routing.
+The layout of the current revision (the layout's revision below) was
+started with ``PNR_CORES=4`` on a machine whose memory other builds
+held, and it had not passed global placement when this was written, so
+``make pnr-report`` and ``make pnr-equiv`` on its routed netlist have
+no figures yet. The estimate of its synthesis misses the clock by 88 ps.
+In the earlier layout the repairs of the clock-tree step closed such a
+miss (136.5 ps).
 
-The 23 nets with no driver all lie in the top, each between ``u_ctl``
-and an input bit of ``tbl_wdata`` that ``u_rfc`` does not read at the
-reduced sizes (bit 1138 among them). ``u_label`` reads the same bits.
-Before placement each of these nets connects ``u_ctl``, ``u_label`` and
-``u_rfc``. The timing repairs of placement and of the clock-tree step
-gave the driver and the loads of ``u_label`` a new net and left the old
-one on the ``u_rfc`` pin, with nothing to drive it. The design still
-works, because nothing reads those pins, and ``u_rfc`` alone is proved
-equal to its RTL, but the top is not. A second attempt has not been
-run, because a layout takes two hours. The remedy expected to close it
-is to mark, in the hook of the floorplan step, the nets that reach a
-unit input that nothing inside the unit reads, so that no repair takes
-such a net apart.
-
-The unit outputs that no unit reads keep their drivers now. The hook of
-the floorplan step marks every cell that drives such an output with
-``dont_touch`` before the stock flow removes dead logic (370 output bits
-in this attempt), and the flow still removes 204 dead cells. In the
-layouts before the proxy, the removal cut those drivers and left 702
-nets with no driver. The floorplan database of the layout's revision was written
-out as a netlist and checked with ``pnr/netlist_check.py`` before the
-full run, with no net without a driver and no open unit pin.
-
-The layout synthesis is aimed 100 ps inside the clock, as ``make synth``
-is. Its own estimate still misses the clock by 136.5 ps, in the half
-rounds of the cookie unit, and the repairs of the clock-tree step close
-it. Hold is closed by two settings of ``pnr/config.mk`` and one hook: a
+Hold is closed by two settings of ``pnr/config.mk`` and one hook: a
 margin of 15 ps in the hold repairs of the clock-tree and global-routing
 steps (``HOLD_SLACK_MARGIN``), and a hold repair on the extracted wires
-after detailed routing. The routed repair is needed: the extracted wires
-showed setup missed by 15.1 ps and hold by 74.1 ps, and the repair added
-4,858 hold buffers in its first round. The hold repair of the clock-tree
-step started from -306.5 ps at the ``bvalid`` register of the register
-interface and added about 101,700 hold buffers. Port delays per corner
-were not tried, so the virtual clock of the port delays still takes one
-latency for both corners.
+after detailed routing. Port delays per corner are not used, so the
+virtual clock of the port delays takes one latency for both corners and
+hold repair pads the port paths by the difference of the two trees.
 
-Two attempts ran on the revision before the SYN proxy. Both closed
-timing and routing, and both failed ``make pnr-report`` on the
-connections of the routed netlist (702 nets with no driver in the
-second), because the removal of dead logic cut the drivers of unit
-outputs that no unit reads. The layouts of release 1.0 ran flat, and
-their second attempt missed hold by 5.8 ps (WC) and 9.0 ps (BC), because
-no hold repair followed detailed routing. Their first attempt was
-stopped in global routing with about 27,600 tracks of overflow at the
-die edge where the pin placer had put every stream pin. The pins are
-spread over the four sides since then (``pnr/io.tcl``).
+The hook of the floorplan step keeps two kinds of unit pins connected
+through the timing repairs:
 
-``make pnr-report`` checks every connection of the routed netlist: it
-fails on a net with no driver, a cell input with no net and a unit pin
-with fewer bits connected than it has. A copy of the synthesized netlist
-with one ``hash_salt0`` bit of ``u_ctl`` cut from its driver fails it,
-and the unchanged netlist passes.
+* The driver of every unit output that nothing reads is marked, because
+  the removal of dead logic would otherwise leave such a port without a
+  driver.
+* Every net that reaches a unit input that nothing inside the unit reads
+  is marked, so that no repair buffers it. A repair that buffered such a
+  net moved its driver and its other loads to a new net and left the old
+  one on the unread pin with no driver. In the first layout with the
+  proxy that left 23 nets of ``tbl_wdata`` between ``u_ctl``,
+  ``u_label`` and ``u_rfc`` without a driver.
+
+On the layout's revision the hook marked the drivers of 372 unread
+output bits, and 2,104 nets that reach 3,407 unread input bits, none of
+them with more than 11 loads. Most of the unread input bits are the
+1,136 bits of ``tbl_wdata`` above the 16 that ``u_rfc`` reads and the
+bits of the operation bus that each unit leaves. A marked net gets no
+buffers, so hold repair cannot pad a path that runs through it alone.
+Giving ``u_rfc`` and ``u_label`` only the ``tbl_wdata`` bits that they
+read would remove 1,148 of those pins. That change passes ``make lint
+elab``, ``test-rfc``, ``test-label`` and ``test-tb_smoke``, but it is
+not in the layout's revision, because ``test-tb_rules`` and
+``test-tb_capacity`` had not finished on it in time.
+
+``make pnr-report`` checks every connection of the routed netlist with
+the lint of the synthesis tool, and ``make pnr-netlist-check`` runs the
+same check on any netlist. The first run reads the whole netlist with
+models of the library cells and fails on a net with no driver, an open
+cell input or a pin of another width than its port. The second takes
+every unit as a black box and fails on a net with no driver at a unit
+pin, also one that the unit does not read. The synthesized netlist of
+the layout's revision passes both runs, and a copy in which bit 0 of
+``hash_salt0`` at ``u_hash`` is cut from its driver fails both. The
+netlist written after the floorplan step of a trial layout, with the
+hook in place, passes both as well.
 
 ``make pnr-sim-smoke`` runs the smoke test and then a salted phase: both
 hash salts are set to all ones and 200 SYNs are sent under an overlay
 create rule, with the model built for the reduced flow table. On the
-layout's revision it passes on the synthesized and on the routed netlist (0
-errors at cycle 2,271), and so does ``make pnr-sim-reset`` (every control
-output known for 200 cycles after reset). With one ``hash_salt0`` bit of
-``u_hash`` left without a driver in the synthesized netlist of an
-earlier revision, the salted phase failed with unknown control outputs
-and missing beats.
+synthesized netlist of the layout's revision it passes with 0 errors at
+cycle 2,171, and ``make pnr-sim-reset`` passes too (every control output
+known for 200 cycles after reset). Neither has run on its routed
+netlist yet. With one ``hash_salt0`` bit of ``u_hash`` left without a
+driver in the synthesized netlist of an earlier revision, the salted
+phase failed with unknown control outputs and missing beats.
 
 Equivalence at reduced size
 ---------------------------
@@ -460,28 +448,75 @@ Equivalence at reduced size
 ``make pnr-equiv`` proves a netlist equal to its RTL by parts: each of
 the twelve unit instances against its own RTL at the reduced sizes that
 the top hands it, then the top with every unit as a black box in both
-designs. On the routed netlist of the layout's revision it ran in three parts
-side by side (``PNR_EQ_ONLY``). Every unit is proved equal to its RTL,
-the longest being ``u_verdict`` (612 s, 2.3 GB), ``u_ftab`` (242 s,
-1.4 GB), ``u_parse0`` (224 s) and ``u_parse1`` (206 s), and the cookie
-unit took 15 s. The checker refused the top at once (exit 3) on one of
-the 23 nets with no driver above, so the routed netlist is not proved
-equal to its RTL.
+designs. ``make pnr-equiv-synth`` runs the same jobs on the netlist of
+synthesis with the units kept. Each job has two threads, 8 GB and one
+hour.
 
-``make pnr-equiv-synth`` runs the same jobs on the netlist of synthesis
-with the units kept. On the layout's revision they were run on the netlist of
-the layout's own synthesis, which is the same netlist, with ``make
-pnr-equiv`` and ``PNR_EQ_NETLIST``. Every job passes but ``u_verdict``,
-for which the checker found no answer within its 30-minute budget
-(exit 2, 2.6 GB). It left ten compare points open, all in
-``a_count_reg`` of the two ports, which holds the count of the set bits
-of a beat's ``tkeep``. Such a count is a tree of adders that synthesis
-builds in its own order, which is hard for the checker without hints.
-Given to a trial of this job as hints, the synthesis stages were not
-read, because they are written for the whole top and its ports. The
-same job passed on the routed netlist, whose repairs
-changed that logic. Before the proxy every job passed (17 minutes with
-the synthesis).
+On the synthesized netlist of the layout's revision every job passes
+(``make pnr-equiv`` with ``PNR_EQ_NETLIST``, run in parts side by side
+with ``PNR_EQ_ONLY``, on a loaded machine). The first runs of
+``u_verdict`` and ``u_ftab`` were killed by the kernel when the machine
+ran out of memory, and the figures below are from their second runs.
+The routed netlist has not been proved yet, because its layout has not
+finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Time (s)
+     - Peak memory (MB)
+   * - ``u_verdict``
+     - 1,668
+     - 2,545
+   * - ``u_parse0``
+     - 1,000
+     - 557
+   * - ``u_parse1``
+     - 827
+     - 559
+   * - ``u_ftab``
+     - 470
+     - 1,454
+   * - ``u_label``
+     - 294
+     - 755
+   * - ``u_slot``
+     - 141
+     - 371
+   * - ``u_ctl``
+     - 134
+     - 457
+   * - ``u_cookie``
+     - 77
+     - 557
+   * - ``u_ovl``
+     - 76
+     - 365
+   * - ``u_hash``
+     - 72
+     - 442
+   * - ``u_rfc``
+     - 53
+     - 243
+   * - top, units as boxes
+     - 8
+     - 153
+   * - ``u_age``
+     - 3
+     - 139
+
+``u_verdict`` is the longest job, because synthesis builds the count of
+the set bits of a beat's ``tkeep`` (``a_count_reg``) as an adder tree in
+its own order, which the checker has to find without hints. On the
+synthesized netlist of the revision before the layout's it passed in
+1,227 s, and on an earlier revision it found no answer within 30
+minutes, so the budget of every job is an hour. A form of the RTL that
+counts each group of 16 bits in the read stage and adds the four groups
+in the next was tried on a copy, and it had found no answer after
+1,260 s when it was stopped, so the RTL keeps its one count. Given to a
+trial of this job as hints, the synthesis stages were not read, because
+they are written for the whole top and its ports.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the
