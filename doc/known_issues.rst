@@ -183,10 +183,10 @@ That layout held 1,098,459 standard cells and 342 macros, 267,993 um2
 of cells in a core of 611,061 um2 (43.9 % utilization). Its stages took
 110 minutes on three cores, with a peak of 16.6 GB in detailed routing.
 The layout of the current revision (the layout's revision below) was
-started with ``PNR_CORES=4`` on a machine whose memory other builds
-held, and it had not passed global placement when this was written, so
-``make pnr-report`` and ``make pnr-equiv`` on its routed netlist have
-no figures yet. The estimate of its synthesis misses the clock by 88 ps.
+started with ``PNR_CORES=4`` on a machine that other builds and a CI
+run shared, and it was stopped in global placement, so ``make
+pnr-report`` and ``make pnr-equiv`` on a routed netlist of this revision
+have no figures. The estimate of its synthesis misses the clock by 88 ps.
 In the earlier layout the repairs of the clock-tree step closed such a
 miss (136.5 ps).
 
@@ -233,6 +233,13 @@ the layout's revision passes both runs, and a copy in which bit 0 of
 ``hash_salt0`` at ``u_hash`` is cut from its driver fails both. The
 netlist written after the floorplan step of a trial layout, with the
 hook in place, passes both as well.
+
+The check misses two kinds of open pin, which planted copies of small
+netlists showed. A RAM macro input that is left open or dropped from its
+instance passes both runs, because the macros are read as empty boxes,
+and a unit input that the unit never reads passes when it is left open
+rather than cut from its driver. The check that this one replaced caught
+both.
 
 ``make pnr-sim-smoke`` runs the smoke test and then a salted phase: both
 hash salts are set to all ones and 200 SYNs are sent under an overlay
