@@ -134,12 +134,11 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
-``make syn-ftab``, which synthesizes the flow table alone at 2,220 ps,
-meets the clock with +89.9 ps and no failing endpoint (561,853 cells) on
-the revision that closed its timing. Its worst path runs from the context
-of the update stage into the liveness bits of the write-back registers
-(``wb_live_at``). The whole design (``make synth``) met with +56.1 ps on
-the revision before that change and has not been run since.
+Every synthesis target meets 450 MHz on the revision of the layout
+(``make synth`` +33.1 ps, ``make syn-ftab`` +89.9 ps, the other units
++222.5 ps or more). The change of the flow table's check stage that
+followed, one more term in the prediction of a translated limit, has not
+been synthesized.
 
 The layout at reduced size and the equivalence of its netlists are
 missed as well, as described in the two sections below.
@@ -372,16 +371,31 @@ Runs outside CI
    checked in CI by ``make test-model_placement`` only.
 
 Synthesis margins
-   ``make synth`` meets the 2,222 ps clock with +56.1 ps, in one half
-   round of the cookie unit, with the flow table at +118.2 ps and the
-   link meter at +139.1 ps. The margin moves by up to about 100 ps with
-   changes of the RTL elsewhere. Synthesis builds the whole design 100 ps
-   inside the clock and reports the slack against the constraints,
-   because it trades spare time for area until its own estimate is just
-   met and leaves some fan-out trees to layout, which its reports time up
-   to about 120 ps later. The cookie unit alone (``make syn-cookie``)
-   meets by 231.0 ps and the output merge alone (``make syn-verdict``) by
-   325.6 ps.
+   ``make synth`` meets the 2,222 ps clock with +33.1 ps, on the flow
+   table's update loop into its response registers, while the flow table
+   alone (``make syn-ftab``) meets by 89.9 ps. The margin of the whole
+   design has moved by up to about 100 ps with changes of the RTL
+   elsewhere. Synthesis builds the whole design 100 ps inside the clock
+   and reports the slack against the constraints, because it trades spare
+   time for area until its own estimate is just met and leaves some
+   fan-out trees to layout, which its reports time up to about 120 ps
+   later.
+
+Update loop after the select
+   In ``rtl/ard_ftab_upd.v`` an exclusive-or and an and gate follow the
+   loop's select on the path into ``wb_flushed``, so the one-cycle loop
+   holds a little logic after its selection. The bound checker checks
+   the value, so only timing is at stake, and the unit meets its clock.
+   ``scanned_bits`` in ``rtl/ard_ftab_precheck.v`` is 3 bits wide, which
+   holds only while the policy generation ``ARD_GEN_W`` is 2 bits.
+
+Mutant baselines
+   A mutant row's baseline is the result of its test in the same
+   ``make`` run, built as that run builds it (with coverage in CI), while
+   the mutant copy is built plainly in a fresh tree. A kill is therefore
+   not shown to come from the fault alone. A row that changes nothing was
+   run against ``test-ftab-quick`` and survived (310 s), which rules out a
+   false kill for that test only.
 
 Table fills
    A table-window fill writes one entry every three cycles, because the
