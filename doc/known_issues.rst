@@ -134,11 +134,16 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
-Every synthesis target meets 450 MHz on the revision of the layout
-(``make synth`` +33.1 ps, ``make syn-ftab`` +89.9 ps, the other units
-+222.5 ps or more). The change of the flow table's check stage that
-followed, one more term in the prediction of a translated limit, has not
-been synthesized.
+``make syn-ftab`` misses 450 MHz by 113.5 ps over 86 endpoints on this
+revision. The fix of the flow table's check stage that found its way in
+last (the prediction of a translated limit now also needs the candidate
+entry live for the operation one ahead) put that term on paths that
+already ran close to the clock. On the revision before the fix every
+synthesis target met: ``make synth`` with +33.1 ps, ``make syn-ftab``
+with +89.9 ps and the other units with +222.5 ps or more. A repair that
+takes every stage's flush test of the write-back entry from a register
+met with +13.7 ps in a trial, but it has not run the proofs and is not
+in this revision. ``make synth`` has not been run with the fix.
 
 The layout at reduced size and the equivalence of its netlists are
 missed as well, as described in the two sections below.
@@ -371,15 +376,14 @@ Runs outside CI
    checked in CI by ``make test-model_placement`` only.
 
 Synthesis margins
-   ``make synth`` meets the 2,222 ps clock with +33.1 ps, on the flow
-   table's update loop into its response registers, while the flow table
-   alone (``make syn-ftab``) meets by 89.9 ps. The margin of the whole
-   design has moved by up to about 100 ps with changes of the RTL
-   elsewhere. Synthesis builds the whole design 100 ps inside the clock
-   and reports the slack against the constraints, because it trades spare
-   time for area until its own estimate is just met and leaves some
-   fan-out trees to layout, which its reports time up to about 120 ps
-   later.
+   On the revision before the check-stage fix, ``make synth`` met the
+   2,222 ps clock with +33.1 ps on the flow table's update loop into its
+   response registers. The margin of the whole design has moved by up to
+   about 100 ps with changes of the RTL elsewhere. Synthesis builds the
+   whole design 100 ps inside the clock and reports the slack against the
+   constraints, because it trades spare time for area until its own
+   estimate is just met and leaves some fan-out trees to layout, which
+   its reports time up to about 120 ps later.
 
 Update loop after the select
    In ``rtl/ard_ftab_upd.v`` an exclusive-or and an and gate follow the

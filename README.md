@@ -12,9 +12,11 @@ specified in [doc/interface.rst](doc/interface.rst), and software uses
 the register header [include/ard_regs.h](include/ard_regs.h).
 
 This revision is release 1.0 (see `VERSION`) with the SYN proxy added.
-The whole design and each unit run alone meet 450 MHz in synthesis. The
-layout at reduced size has not been completed with the SYN proxy, and
-[doc/known_issues.rst](doc/known_issues.rst) lists this and every other
+The whole design and each unit met 450 MHz in synthesis on the revision
+before the last fix of the flow table's check stage, and the flow table
+alone misses by 113.5 ps with that fix. The layout at reduced size has
+not been completed with the SYN proxy.
+[doc/known_issues.rst](doc/known_issues.rst) lists these and every other
 open item.
 
 ## Block diagram
@@ -108,9 +110,9 @@ sequence.
 | `test-tb_proxy_mix` | proxied and ordinary connections at random on both ports, every frame equal to the model's | met at seeds 1 to 3: at seed 1, 57,866 frames, 515 proxied and 513 direct connections and 5,043 generated frames |
 | `test-tb_proxy_mix_race` | a cookie ACK and the server's SYN+ACK in the next slot | met: the window update carries the cookie + 1 |
 | `tb-proxy-mix-full` (outside CI) | same as `test-tb_proxy_mix`, 1,000 clients over 4,000,000 cycles | met: 743,163 frames, 7,696 proxied and 10,092 direct connections, every frame, verdict and statistic equal to the model's |
-| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met: worst setup slack +33.1 ps (the flow table's update loop into its response registers), no failing endpoint, 1,770,241 cells and 3,640 RAM macros in 2.65 mm2 |
-| `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +89.9 ps, no failing endpoint, 561,853 cells |
-| `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +222.5, +401.9, +231.0, +389.5 and +518.8 ps |
+| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met on the revision before the check-stage fix: worst setup slack +33.1 ps (the flow table's update loop into its response registers), no failing endpoint, 1,770,241 cells and 3,640 RAM macros in 2.65 mm2. Not run with the fix |
+| `syn-ftab` (outside CI) | flow table alone at 450 MHz | not met: -113.5 ps over 86 endpoints with the check-stage fix; +89.9 ps and no failing endpoint on the revision before it |
+| `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met on the revision before the check-stage fix, which none of them holds: +222.5, +401.9, +231.0, +389.5 and +518.8 ps |
 | `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met: the layout with the SYN proxy has not been completed on this revision (see the known issues) |
 | `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not run: no routed netlist of this revision |
 | `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_verdict` in 1,668 s |
