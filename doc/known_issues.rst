@@ -135,10 +135,10 @@ Missed targets
 --------------
 
 ``make syn-ftab`` misses 450 MHz by 113.5 ps over 86 endpoints on this
-revision. The fix of the flow table's check stage that found its way in
-last (the prediction of a translated limit now also needs the candidate
-entry live for the operation one ahead) put that term on paths that
-already ran close to the clock. On the revision before the fix every
+revision. The last fix of the flow table's check stage, after which the
+prediction of a translated limit also needs the candidate entry live for
+the operation one ahead, put that term on paths that already ran close
+to the clock. On the revision before the fix every
 synthesis target met: ``make synth`` with +33.1 ps, ``make syn-ftab``
 with +89.9 ps and the other units with +222.5 ps or more. A repair that
 takes every stage's flush test of the write-back entry from a register
