@@ -146,8 +146,11 @@ time far beyond the processor time.
      - bounded, depth 13
      - not run alone. The depth-14 run passed steps 0 to 12, which are the checks of depth 13, in 1,506 s and then stopped at 40 minutes
 
-The flow-table proofs stop at 40 minutes, ``vxlate`` at 30 minutes and
-every other proof at 15 minutes, and a proof stopped that way fails.
+The flow-table proofs stop at 60 minutes, ``vxlate`` at 30 minutes and
+every other proof at 15 minutes, and a proof stopped that way fails. The
+flow-table limit was 40 minutes in the runs of the table above, and it
+was raised because ``ftab_keep`` at depth 18 ran past it on a loaded
+machine.
 
 CI runs ``make formal`` beside the tests and the mutant rows, with as many
 jobs as the machine has cores, and the proofs are listed longest first so

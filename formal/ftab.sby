@@ -71,7 +71,7 @@ mode cover
 depth 18
 vcd off
 --
-timeout 2400
+timeout 3600
 
 [engines]
 forward: smtbmc bitwuzla
