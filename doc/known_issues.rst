@@ -35,7 +35,10 @@ the run.
 
 ``ftab_keep`` (depth 18), run beside ``ftab_forward_deep``, did not finish
 within its 40-minute limit either, after steps 0 to 16 had passed in
-1,610 s, so on a machine that loaded it fails CI. A smaller depth is no
+1,610 s, so on a machine that loaded it fails CI. Its limit is now an
+hour, like that of every flow-table proof, and a run on this revision
+beside the CI run had not ended after 20 minutes. At depth 17 it passed
+in 743 s (403 s of processor time) in that CI run. A smaller depth is no
 shorter form of it, because depth 18 is the least at which a query 3
 cycles behind an insert in cycle 3 gives a result that its keeping check
 compares. A split of its two properties into runs side by side has not
