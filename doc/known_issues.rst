@@ -33,23 +33,22 @@ time) on the shared machine at a load of 30 to 45 on 8 cores, and
 had passed in 1,851 s, so its last step alone costs more than the rest of
 the run.
 
-``ftab_keep`` (depth 18), run beside ``ftab_forward_deep``, did not finish
-within its 40-minute limit either, after steps 0 to 16 had passed in
-1,610 s, so on a machine that loaded it fails CI. Its limit is now an
-hour, like that of every flow-table proof, and a run on this revision
-beside the CI run had not ended after 20 minutes. At depth 17 it passed
-in 743 s (403 s of processor time) in that CI run. A smaller depth is no
-shorter form of it, because depth 18 is the least at which a query 3
-cycles behind an insert in cycle 3 gives a result that its keeping check
-compares. A split of its two properties into runs side by side has not
-been tried, and its time on an idle machine has not been measured.
+``ftab_keep`` runs at depth 18, the least at which a query 3 cycles
+behind an insert in cycle 3 gives a result that its keeping check
+compares. On this revision it passed in 1,535 s (745 s of processor
+time) beside a CI run, and at depth 17 in 743 s within that CI run. Run
+beside ``ftab_forward_deep`` at a load of 30 to 45 it had passed steps 0
+to 16 in 1,610 s and then ran past the 40-minute limit of that time, so
+the flow-table proofs now stop at an hour. Its time on an idle machine
+has not been measured.
 
 Operations 6 and 7 cycles apart are checked by ``ftab_forward7`` (depth
 17) and ``ftab_seq7`` (depth 20) only with some cycles between them kept
 free of operations (cycles 6 to 8 and 5 to 8), because full runs to those
 depths do not finish within the time limit. An operation 7 cycles behind
 another is the first to read the bucket back from the RAM. Both run in
-``make formal-deep``, and neither was run on this revision.
+``make formal-deep``, and both passed on this revision: ``ftab_forward7``
+in 1,139 s (523 s of processor time) and ``ftab_seq7`` in 964 s (456 s).
 
 The harness narrows TCP numbers and timeouts to 4 bits, so sequence wrap
 is left to simulation, and the choice of the emptiest candidate across
