@@ -68,7 +68,7 @@ time far beyond the processor time.
    * - ``ftab_keep``
      - the same
      - bounded, depth 18
-     - fail, time-out at 40 minutes, after steps 0 to 16 passed in 1,610 s
+     - pass, 1,535 s (745 s)
    * - ``ftab_forward``
      - the same
      - bounded, depth 14
@@ -128,11 +128,11 @@ time far beyond the processor time.
    * - ``ftab_forward7``
      - as ``ftab_seq``, no operations in cycles 6 to 8 (``make formal-deep``)
      - bounded, depth 17
-     - not run on this revision
+     - pass, 1,139 s (523 s)
    * - ``ftab_seq7``
      - as ``ftab_seq``, no operations in cycles 5 to 8 (``make formal-deep``)
      - bounded, depth 20
-     - not run on this revision
+     - pass, 964 s (456 s)
    * - ``ftab_seq_proxy``
      - as ``ftab_seq`` with a key, the PROXY action and free cookie results, no server's SYN+ACK one or two slots behind its cookie ACK (``make formal-deep``)
      - bounded, depth 19
@@ -157,9 +157,8 @@ jobs as the machine has cores, and the proofs are listed longest first so
 that they start early. The 14 proofs of ``make formal`` that finished on
 this revision need 2,939 s of processor time in all, and the longest of
 them, ``ftab_forward``, needs 524 s, so each fits well inside the 35
-minutes of CI when it has a core of its own. ``ftab_keep`` did not finish
-within its limit at that load, and it can fail CI on a loaded machine
-(see the known issues). ``ftab_forward`` runs one step shorter in CI than
+minutes of CI when it has a core of its own. ``ftab_keep`` needs 745 s, the
+most of all, and passed in 1,535 s beside a CI run. ``ftab_forward`` runs one step shorter in CI than
 ``ftab_forward_deep``, because its last step costs more than the steps
 before it. No run on an idle machine was made.
 
