@@ -122,7 +122,7 @@ sequence.
 | `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch, generated frames and translation | 13 proofs and 2 cover runs: delay line, verdict ring, label and RFC epoch, flow-table epoch, both FIFOs, output merge (`vmerge`) and translation (`vxlate`) unbounded, and on a 2-bucket, 2-way flow table forwarding bounded at depth 14, uniqueness at 18, the sequential reference at 17, with the SYN proxy at 16 (`ftab_proxy_p2`) and with action codes 5 to 7 at 15 (`ftab_codes`). Each passed on this revision or, for the proofs that hold no proxied entry, on the one before the check-stage fix; `ftab_keep` in 1,535 s |
 | `formal-deep` (outside CI) | the same at greater depth | `ftab_forward7` (depth 17) and `ftab_seq7` (depth 20) passed in 1,139 s and 964 s. Not met: `ftab_forward_deep` (depth 15), `ftab_seq_proxy` (19) and `ftab_forward_proxy` at depth 14 ran past their 40-minute limits after steps 0 to 13, 0 to 15 and 0 to 12 had passed; `ftab_forward_proxy` found a fault of the check stage, which is fixed and replayed by `test-ftab-quick`. `ftab_reach_proxy` has no result on this revision |
 | `.ci/run` | CI in about half an hour | not shown: one run on a clean clone, on a machine shared with a layout, synthesis and proofs, took 55 minutes for its build step and had not ended 35 minutes into its second step, with every result up to then passed |
-| `mutants` | every row killed, at most two waived | 46 rows: 44 killed by the tests they name and 2 waived (m17 and m47) |
+| `mutants` | every row killed, at most two waived | 46 rows: 44 killed by the tests they name and 2 waived (m17 and m47). The 13 rows of the flow table and the state function ran on this revision, the others on the revision before the flow-table split, whose units they share |
 
 The reduced sizes of `make pnr` are a flow table of 32 buckets by 2 ways,
 label levels 3 and 4 of 16 nodes, RFC tables of 16 entries, 16 overlay
