@@ -39,6 +39,8 @@ module ard_ftab_fwd #(
     input wire                        wb_scan,
     input wire                        wb_new_key,
     input wire [                 1:0] wb_live_at,
+    // Flush tests of the write-back entry against stages f2, f3 and f4
+    input wire [                 2:0] wb_flushed,
     input wire [       `ARD_FE_W-1:0] wb_entry,
     input wire                        wb_updated,
     input wire                        wb_created,
@@ -234,15 +236,6 @@ module ard_ftab_fwd #(
     end
   end
 
-  // Test the entry written back for a flush against the stamps of stages f2 and f3
-  wire flushed_f2;
-  wire flushed_f3;
-
-  assign flushed_f2 = wb_entry[`ARD_FE_RULE_LSB+:RULE_W] == ctx_f2[C_FRULE+:RULE_W] &&
-      wb_entry[`ARD_FE_FMARK_LSB] != ctx_f2[C_FMARK];
-  assign flushed_f3 = wb_entry[`ARD_FE_RULE_LSB+:RULE_W] == ctx_f3[C_FRULE+:RULE_W] &&
-      wb_entry[`ARD_FE_FMARK_LSB] != ctx_f3[C_FMARK];
-
   ard_ftab_look #(
       .WAYS(WAYS)
   ) u_look (
@@ -268,7 +261,7 @@ module ard_ftab_fwd #(
       .wr_scan       (wb_scan),
       .wr_new_key    (wb_new_key),
       .wr_live_at    (wb_live_at),
-      .wr_flushed    (flushed_f2),
+      .wr_flushed    (wb_flushed[0]),
       .wr_valid      (wb_valid),
       .key_same      (rel_f2[R_CEQ4]),
       .late          (rel_f2[R_LATE4]),
@@ -320,7 +313,7 @@ module ard_ftab_fwd #(
       .wr_scan       (wb_scan),
       .wr_new_key    (wb_new_key),
       .wr_live_at    (wb_live_at),
-      .wr_flushed    (flushed_f3),
+      .wr_flushed    (wb_flushed[1]),
       .wr_valid      (wb_valid),
       .key_same      (rel_f3[R_CEQ3]),
       .late          (rel_f3[R_LATE3]),
@@ -468,6 +461,7 @@ module ard_ftab_fwd #(
       .wb_scan               (wb_scan),
       .wb_new_key            (wb_new_key),
       .wb_live_at            (wb_live_at),
+      .wb_flushed            (wb_flushed[2]),
       .wb_entry              (wb_entry),
       .wb_updated            (wb_updated),
       .wb_created            (wb_created),

@@ -44,6 +44,7 @@ module ard_ftab_precheck #(
     input wire                        wb_scan,
     input wire                        wb_new_key,
     input wire [                 1:0] wb_live_at,
+    input wire                        wb_flushed,
     input wire [       `ARD_FE_W-1:0] wb_entry,
     input wire                        wb_updated,
     input wire                        wb_created,
@@ -120,7 +121,6 @@ module ard_ftab_precheck #(
   localparam IMG_W = 4 * BK_W;
   localparam SLOTS = 4 * WAYS;
   localparam NT = `ARD_NUM_TIMEOUTS;
-  localparam RULE_W = `ARD_RULE_W;
 
   integer table_index;
   integer slot;
@@ -177,7 +177,6 @@ module ard_ftab_precheck #(
   wire [SLOTS-1:0] live_f4_fix;
   wire [SLOTS-1:0] live_ahead_f4_fix;
   wire             two_ahead_wrote;
-  wire             flushed_f4;
   wire [      3:0] same_bucket_f4;
   wire             two_ahead_scale;
   wire             two_ahead_scanned;
@@ -186,8 +185,6 @@ module ard_ftab_precheck #(
   reg  [      3:0] cand_table_f4;
 
   assign same_bucket_f4 = wb_wen & rel_f4[R_IDX2+:4];
-  assign flushed_f4 = wb_entry[`ARD_FE_RULE_LSB+:RULE_W] == ctx_f4[C_FRULE+:RULE_W] &&
-      wb_entry[`ARD_FE_FMARK_LSB] != ctx_f4[C_FMARK];
 
   always @* begin
     for (table_index = 0; table_index < 4; table_index = table_index + 1) begin
@@ -210,7 +207,7 @@ module ard_ftab_precheck #(
       .wr_scan       (wb_scan),
       .wr_new_key    (wb_new_key),
       .wr_live_at    (wb_live_at),
-      .wr_flushed    (flushed_f4),
+      .wr_flushed    (wb_flushed),
       .wr_valid      (wb_valid),
       .key_same      (rel_f4[R_CEQ2]),
       .late          (rel_f4[R_LATE2]),

@@ -29,7 +29,7 @@ module ard_ftab_store #(
     input wire [1:0] upd_wr_scale,
     input wire [1:0] upd_wr_finend,
     input wire [1:0] upd_live_at,
-    input wire upd_flushed,
+    input wire [3:0] upd_flushed,
     input wire upd_seen_fresh,
     input wire upd_tmo_set,
     input wire [`ARD_ST_W-1:0] upd_tmo_state,
@@ -64,7 +64,7 @@ module ard_ftab_store #(
     output reg [1:0] wb_wr_scale,
     output reg [1:0] wb_wr_finend,
     output reg [1:0] wb_live_at,
-    output reg wb_flushed,
+    output reg [3:0] wb_flushed,
     output reg wb_seen_fresh,
     output reg wb_tmo_set,
     output reg [`ARD_ST_W-1:0] wb_tmo_state,
@@ -117,10 +117,10 @@ module ard_ftab_store #(
 
   // Give the merge its own copies of the written way and entry, because their fan-out over
   // every way of the image would otherwise slow the copies that the update loop reads. The
-  // valid bits that the loop and the flag fixes read are merged from the ways set and cleared
-  // by the write, so that the select of the wide image lies on neither. A plain copy of the
-  // way would not do, because synthesis merges registers that take the same input.
-  reg [     SLOTS-1:0] merge_way_reg;
+  // merge takes the way as the ways set or cleared by the write, and the valid bits that the
+  // loop and the flag fixes read are merged from the same two registers, so that the select
+  // of the wide image lies on neither. A plain copy of the way would not do, because
+  // synthesis merges registers that take the same input.
   reg [      FE_W-1:0] merge_entry_reg;
   reg [     SLOTS-1:0] valid_set_reg;
   reg [     SLOTS-1:0] valid_clear_reg;
@@ -129,7 +129,7 @@ module ard_ftab_store #(
       .WAYS(WAYS)
   ) u_merge (
       .base       (wb_base),
-      .way        (merge_way_reg),
+      .way        (valid_set_reg | valid_clear_reg),
       .entry      (merge_entry_reg),
       .valid_set  (valid_set_reg),
       .valid_clear(valid_clear_reg),
@@ -206,29 +206,27 @@ module ard_ftab_store #(
 
   always @(posedge aclk) begin
     if (!aresetn) begin
-      wb_wen        <= 4'd0;
-      wb_way        <= {SLOTS{1'b0}};
-      merge_way_reg <= {SLOTS{1'b0}};
-      wb_scan       <= 1'b0;
-      wb_updated    <= 1'b0;
-      wb_created    <= 1'b0;
-      wb_host       <= 1'b0;
-      wb_keep       <= 1'b0;
-      wb_estab      <= 1'b0;
-      wb_sent       <= 1'b0;
-      wb2_wen       <= 4'd0;
+      wb_wen     <= 4'd0;
+      wb_way     <= {SLOTS{1'b0}};
+      wb_scan    <= 1'b0;
+      wb_updated <= 1'b0;
+      wb_created <= 1'b0;
+      wb_host    <= 1'b0;
+      wb_keep    <= 1'b0;
+      wb_estab   <= 1'b0;
+      wb_sent    <= 1'b0;
+      wb2_wen    <= 4'd0;
     end else begin
-      wb_wen        <= upd_wen & TABLE_MASK;
-      wb_way        <= upd_way;
-      merge_way_reg <= upd_way;
-      wb_scan       <= upd_scan;
-      wb_updated    <= upd_updated;
-      wb_created    <= upd_created;
-      wb_host       <= upd_host;
-      wb_keep       <= upd_keep;
-      wb_estab      <= upd_estab;
-      wb_sent       <= upd_sent;
-      wb2_wen       <= wb_wen;
+      wb_wen     <= upd_wen & TABLE_MASK;
+      wb_way     <= upd_way;
+      wb_scan    <= upd_scan;
+      wb_updated <= upd_updated;
+      wb_created <= upd_created;
+      wb_host    <= upd_host;
+      wb_keep    <= upd_keep;
+      wb_estab   <= upd_estab;
+      wb_sent    <= upd_sent;
+      wb2_wen    <= wb_wen;
     end
   end
 

@@ -50,9 +50,9 @@ module ard_ftab_upd #(
     input wire                    host_tmo_ge1,
     input wire [`ARD_CANON_W-1:0] canon,
 
-    // Flush stamps of the operation one behind
-    input wire [`ARD_RULE_W-1:0] next_frule,
-    input wire                   next_fmark,
+    // Flush stamps of the operations one to four behind, those now in stages f4 to f1
+    input wire [4*`ARD_RULE_W-1:0] behind_frule,
+    input wire [              3:0] behind_fmark,
 
     // SYN proxy: the packet's cookie and its compares
     input wire        lone_syn_tcp,
@@ -175,7 +175,7 @@ module ard_ftab_upd #(
     output reg  [                 1:0] wr_scale,
     output reg  [                 1:0] wr_finend,
     output reg  [                 1:0] wr_live_at,
-    output reg                         wr_flushed,
+    output reg  [                 3:0] wr_flushed,
     output wire                        wr_seen_fresh,
     output wire                        wr_tmo_set,
     output wire [       `ARD_ST_W-1:0] wr_tmo_state,
@@ -766,22 +766,28 @@ module ard_ftab_upd #(
     end
   end
 
-  // Test the new entry for a flush against the stamps of the operation behind. Each source
-  // of its rule is compared beforehand, so that the loop of the next operation starts from a
+  // Test the new entry for a flush against the stamps of each operation behind, which read
+  // it from the write-back registers in their own stage. Each source of its rule is compared
+  // beforehand, so that those stages and the loop of the next operation start from a
   // register instead of a rule compare.
-  wire next_rule_host;
-  wire next_rule_own;
-  wire next_rule_ahead;
-  wire next_rule_cand;
-  reg  next_rule_equal;
-  reg  new_fmark;
-
-  assign next_rule_host  = host_rule_arg == next_frule;
-  assign next_rule_own   = rule == next_frule;
-  assign next_rule_ahead = ahead_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == next_frule;
-  assign next_rule_cand  = cand_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == next_frule;
+  reg     [`ARD_RULE_W-1:0] behind_rule;
+  reg     [            3:0] next_rule_host;
+  reg     [            3:0] next_rule_own;
+  reg     [            3:0] next_rule_ahead;
+  reg     [            3:0] next_rule_cand;
+  reg     [            3:0] next_rule_equal;
+  reg                       new_fmark;
+  integer                   behind;
 
   always @* begin
+    for (behind = 0; behind < 4; behind = behind + 1) begin
+      behind_rule = behind_frule[behind*`ARD_RULE_W+:`ARD_RULE_W];
+      next_rule_host[behind] = host_rule_arg == behind_rule;
+      next_rule_own[behind] = rule == behind_rule;
+      next_rule_ahead[behind] = ahead_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == behind_rule;
+      next_rule_cand[behind] = cand_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == behind_rule;
+    end
+
     if (do_host) begin
       next_rule_equal = next_rule_host;
     end else if (do_new) begin
@@ -802,7 +808,7 @@ module ard_ftab_upd #(
       new_fmark = cand_entry[`ARD_FE_FMARK_LSB];
     end
 
-    wr_flushed = next_rule_equal && new_fmark != next_fmark;
+    wr_flushed = next_rule_equal & (behind_fmark ^ {4{new_fmark}});
   end
 
   assign wr_seen_fresh = fresh;

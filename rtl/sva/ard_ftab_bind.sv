@@ -71,5 +71,10 @@ bind ard_ftab ard_ftab_chk #(
     .wb_scan(wb_scan),
     .wb_entry(wb_entry),
     .wb_flushed(wb_flushed),
+    .stage_frule({
+      ctx_f4[C_FRULE+:`ARD_RULE_W], ctx_f3[C_FRULE+:`ARD_RULE_W], ctx_f2[C_FRULE+:`ARD_RULE_W]
+    }),
+    .stage_fmark({ctx_f4[C_FMARK], ctx_f3[C_FMARK], ctx_f2[C_FMARK]}),
+    .stage_valid({ctx_f4[C_VALID], ctx_f3[C_VALID], ctx_f2[C_VALID]}),
     .remove_inc(stat_inc[`ARD_STAT_REMOVE*`ARD_STAT_INC_W+:`ARD_STAT_INC_W])
 );

@@ -76,7 +76,12 @@ module ard_ftab_chk #(
     input logic [          4*WAYS-1:0] wb_way,
     input logic                        wb_scan,
     input logic [       `ARD_FE_W-1:0] wb_entry,
-    input logic                        wb_flushed,
+    input logic [                 3:0] wb_flushed,
+
+    // Flush stamps and valid bits of stages f2 to f4, f2 in the low bits
+    input logic [3*`ARD_RULE_W-1:0] stage_frule,
+    input logic [              2:0] stage_fmark,
+    input logic [              2:0] stage_valid,
 
     // REMOVE statistic
     input logic [`ARD_STAT_INC_W-1:0] remove_inc
@@ -451,13 +456,27 @@ module ard_ftab_chk #(
         `ARD_OPB_PORT(hop_data)
     );
 
-  // The flush test that the update loop takes from a register matches the entry written
-  // one ahead against the stamps of the operation now in the update stage
-  a_flushed_ahead :
-  assert property (@(posedge aclk) !aresetn || !(u_valid && wb_wen != 4'd0) ||
-                   wb_flushed == (wb_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == u_frule &&
-                                  wb_entry[`ARD_FE_FMARK_LSB] != u_fmark))
-  else $error("ard_ftab: registered flush test of the write one ahead is wrong");
+  // The flush tests that the update loop and stages f2 to f4 take from registers match the
+  // entry written back against the stamps of the operation in each of them
+  bit flushed_ok;
+
+  always_comb begin
+    flushed_ok = !u_valid || wb_flushed[3] == (
+        wb_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == u_frule &&
+        wb_entry[`ARD_FE_FMARK_LSB] != u_fmark);
+    for (int stage = 0; stage < 3; stage++) begin
+      if (stage_valid[stage] && wb_flushed[stage] != (
+              wb_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] ==
+              stage_frule[stage*`ARD_RULE_W+:`ARD_RULE_W] &&
+              wb_entry[`ARD_FE_FMARK_LSB] != stage_fmark[stage])) begin
+        flushed_ok = 1'b0;
+      end
+    end
+  end
+
+  a_flushed_behind :
+  assert property (@(posedge aclk) !aresetn || wb_wen == 4'd0 || flushed_ok)
+  else $error("ard_ftab: registered flush test of the write-back entry is wrong");
 
   // The microsecond stamps of operations in flight differ by at most one
   logic [LAT-1:0] now_valid_pipe;
