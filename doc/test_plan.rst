@@ -82,9 +82,12 @@ Tests
        starts from unknown register values
    * - ``ftab``
      - Flow table and state machine, sequences ``basic``, ``random``,
-       ``adjacent``, ``bucket``, ``wrap``, ``host``, ``flush``, ``expiry``,
-       ``scan``, ``reset``, ``after_reset`` and ``short``. The random
-       traffic of ``random``, ``short`` and ``reset`` includes proxied
+       ``adjacent``, ``bucket``, ``wrap``, ``host``, ``flush``,
+       ``flush_near``, ``expiry``, ``scan``, ``reset``, ``after_reset`` and
+       ``short``. ``flush_near`` answers a flow one to four operations
+       behind a write of its entry, on both sides of a flush of its rule,
+       so that each stage's flush test of the written entry is used. The
+       random traffic of ``random``, ``short`` and ``reset`` includes proxied
        flows under PROXY rules with cookie keys applied beside it, and
        ``random`` and ``short`` fail when a row of the SYN proxy's exchange
        or the RST of row 9 is never reached

@@ -1124,6 +1124,68 @@ static void seq_flush(ftab_gen *g)
     ftab_ref_finish(c + 80);
 }
 
+/* Packets of one flow one to four operations behind a write of its entry,
+ * on both sides of a flush of the entry's rule. Answers come under a check
+ * rule, so an entry wrongly taken as flushed drops the packet. */
+static void seq_flush_near(ftab_gen *g)
+{
+    flush_policy policy;
+    int flows[4][2];
+    uint64_t c;
+    uint64_t m;
+    unsigned i;
+    unsigned round;
+
+    memset(&policy, 0, sizeof(policy));
+    for (i = 0; i < 11; i++) {
+        policy.src[i][0] = (uint8_t)(10 + i);
+        policy.src[i][3] = 1;
+        policy.action[i] = ARD_ACT_CREATE;
+    }
+    for (round = 0; round < 4; round++)
+        for (i = 0; i < 2; i++)
+            flows[round][i] = flow_from(g, 0, ARD_PROTO_TCP, policy.src[0]);
+    flush_rules(g, &policy);
+    c = ftab_gen_commit(g, 0, g->start + 3) + 60;
+
+    for (round = 0; round < 4; round++) {
+        int x = flows[round][0];
+        int y = flows[round][1];
+
+        /* Open both flows under the rule that is flushed next */
+        c = round_at(g, c + 3);
+        c = handshake(g, c, x, 0) + 3;
+        c = handshake(g, c, y, 1) + 3;
+        m = host_at(g, c + 12);
+
+        if (round == 0) {
+            /* One behind, both before the flush */
+            touch(g, 0, m - 2, x, RESP, "answer before the flush");
+            touch(g, 1, m - 1, x, RESP, "answer one behind, before the flush");
+        } else if (round == 1) {
+            /* Three behind on one port, the flush right after */
+            touch(g, 1, m - 4, x, RESP, "answer before the flush");
+            touch(g, 1, m - 1, x, RESP, "answer three behind, before the flush");
+        } else if (round == 2) {
+            /* Two behind, across the flush */
+            touch(g, 1, m - 1, x, RESP, "answer before the flush");
+            touch(g, 0, m + 1, x, RESP, "answer two behind, after the flush");
+        } else {
+            /* Four behind, across the flush */
+            touch(g, 0, m - 2, x, RESP, "answer before the flush");
+            touch(g, 1, m + 2, x, RESP, "answer four behind, after the flush");
+        }
+        ftab_gen_flush(g, 0, m);
+
+        /* Both flows of the round are gone afterwards */
+        c = round_at(g, m + 6);
+        touch(g, 0, c, x, RESP, "answer on a flushed entry");
+        touch(g, 1, c + 1, y, RESP, "answer on a flushed entry");
+        c += 3;
+    }
+    ftab_ref_finish(c + 80);
+}
+
 /* The scanner removing expired and flushed entries, and scanner steps
  * next to packets of the bucket they rewrite */
 
@@ -2376,6 +2438,7 @@ const ftab_seq ftab_sequences[] = {
     {"wrap", 0x77726170ull, NULL, seq_wrap, 0, 0, 0, 0},
     {"host", 0x686f7374ull, NULL, seq_host, 0, 0, 0, 0},
     {"flush", 0x666c7573ull, NULL, seq_flush, 0, 0, 0, 0},
+    {"flush_near", 0x666c6e72ull, NULL, seq_flush_near, 0, 0, 0, 0},
     {"expiry", 0x65787069ull, short_timeouts, seq_expiry, 0, 0, 0, 0},
     {"scan", 0x7363616eull, short_timeouts, seq_scan, 0, 0, 0, 0},
     {"reset", RESET_SEED, proxy_timing, seq_reset, 25000, 0, 0, 0},
