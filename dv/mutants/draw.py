@@ -11,19 +11,16 @@ import sys
 
 from run import COLUMNS, read_rows
 
-UNITS = ["parse", "slot", "label", "rfc", "ovl", "hash", "ftab", "state",
-         "age", "verdict", "ctl", "cookie", "resp"]
-
-# Test expected to catch a fault in each unit
+# Units and the test expected to catch a fault in each
 UNIT_TESTS = {
-    "parse": "test-parse", "slot": "test-slotvd", "verdict": "test-slotvd",
-    "label": "test-label", "rfc": "test-rfc", "ovl": "test-ovlctl", "ctl": "test-ovlctl",
-    "hash": "test-ftab-quick", "ftab": "test-ftab-quick", "state": "test-ftab-quick",
-    "age": "test-ftab_age", "cookie": "test-cookie", "resp": "test-resp",
+    "parse": "test-parse", "slot": "test-slotvd", "label": "test-label", "rfc": "test-rfc",
+    "ovl": "test-ovlctl", "hash": "test-ftab-quick", "ftab": "test-ftab-quick",
+    "state": "test-ftab-quick", "age": "test-ftab_age", "verdict": "test-slotvd",
+    "ctl": "test-ovlctl", "cookie": "test-cookie", "resp": "test-resp",
 }
 
-# Parts drawn on their own: unit, (file pattern, line pattern or None) pairs,
-# rows and test
+# Parts filled to their own rows: unit, (file pattern, line pattern or None)
+# pairs, rows and test
 MERGE_LINES = (r"\b(gen_\w+|meter_\w+|free_one|free_two|open_reg|start_bytes|other_bytes|"
                r"start_step|other_step|start_limit|other_limit|step_next|limit_next|frame_\w+)\b")
 PROXY_LINES = r"(?i)proxy|pxy|px_|cookie|resend|p5_|desc_|xlate|lone_syn_tcp"
@@ -38,8 +35,6 @@ PARTS = {
 # Units that must hold at least one row
 REQUIRED_UNITS = ["parse", "rfc", "ftab"]
 
-# Operators in the order of the choice, and the name parts of control
-# assignments
 OPERATORS = ["equality", "relational", "logical", "bitwise", "arithmetic",
              "negation", "ternary", "constant", "index", "drop-term", "stuck"]
 CONTROL_WORDS = {"state", "st", "valid", "vld", "ready", "rdy", "en", "wen",
@@ -77,7 +72,6 @@ def depth(text):
 
 
 def assignment_at(text):
-    """Position and length of the first assignment operator outside brackets."""
     level = 0
     for index, char in enumerate(text):
         level += (char in "([{") - (char in ")]}")
@@ -109,7 +103,6 @@ def scan_file(path):
     with open(path) as handle:
         lines = handle.read().split("\n")
     code = [re.sub(r"//.*", "", text) for text in lines]
-    one_bit = one_bit_names(code)
     eligible = []
     skip = False
     pending = None
@@ -164,6 +157,9 @@ def scan_file(path):
         eligible.append(line)
         if not line["single"]:
             pending = dict(line, depth=depth(rest))
+
+    # Mark the one-bit targets, which may be held at a constant
+    one_bit = one_bit_names(code)
     for line in eligible:
         line["text"] = lines[line["number"] - 1]
         line["one_bit"] = line["kind"] == "assignment" and (
@@ -286,7 +282,7 @@ def linter(options):
         result = subprocess.run(
             [options.verilator, "--lint-only", "-Wno-fatal", "-Irtl", "--top-module",
              os.path.splitext(os.path.basename(relative))[0], "rtl/lint_waivers.vlt",
-             "-f", options.file_list], cwd=tree, capture_output=True, text=True)
+             "-f", "rtl/ard_top.f"], cwd=tree, capture_output=True, text=True)
         found = {text for text in result.stderr.splitlines()
                  if text.startswith(("%Warning", "%Error")) and "Exiting due to" not in text}
         return found or ({f"exit status {result.returncode}"} if result.returncode else set())
@@ -320,7 +316,6 @@ def main():
     parser.add_argument("--seed", default="ardabil-mutants-1")
     parser.add_argument("--scratch", default="build/mutants/draw")
     parser.add_argument("--verilator", default="verilator")
-    parser.add_argument("--file-list", default="rtl/ard_top.f")
     parser.add_argument("--parts", nargs="*", default=list(PARTS), choices=list(PARTS))
     options = parser.parse_args()
     rows = read_rows(options.table)
@@ -328,7 +323,7 @@ def main():
 
     # List the eligible lines of every unit
     pool = {}
-    for unit in UNITS:
+    for unit in UNIT_TESTS:
         for name in sorted(os.listdir("rtl")):
             if name == f"ard_{unit}.v" or (name.startswith(f"ard_{unit}_") and name.endswith(".v")):
                 for line in scan_file(f"rtl/{name}"):
@@ -373,55 +368,52 @@ def main():
         log(f"{line['key']}: no fault lints clean, line skipped")
         return False
 
-    # Take lines of each group in the order of shuf, up to the group's count
-    def fill(groups, draw, test=None):
-        for kind, keys, want in groups:
-            if not want:
-                continue
-            log(f"{draw}: drawing {want} {kind} lines")
-            taken = 0
-            for key in shuffle(keys, options.seed, options.scratch):
-                if taken == want:
-                    break
-                if (pool[key]["file"], pool[key]["text"].strip()) not in used:
-                    taken += add(pool[key], draw, test or UNIT_TESTS[pool[key]["unit"]])
-            if taken < want:
-                log(f"{draw}: fewer than {want} {kind} lines could be drawn")
-                return False
-        return True
+    # Take lines in the order of shuf, skipping those whose text a row holds
+    def take(keys, wanted, kind, draw, test=None):
+        if not wanted:
+            return True
+        log(f"{draw}: drawing {wanted} {kind} lines")
+        taken = 0
+        for key in shuffle(keys, options.seed, options.scratch):
+            if taken == wanted:
+                break
+            if (pool[key]["file"], pool[key]["text"].strip()) not in used:
+                taken += add(pool[key], draw, test or UNIT_TESTS[pool[key]["unit"]])
+        if taken < wanted:
+            log(f"{draw}: fewer than {wanted} {kind} lines could be drawn")
+        return taken == wanted
 
-    def classes(keys, want_control, want_data):
-        return [("control", [key for key in keys if pool[key]["control"]], want_control),
-                ("datapath", [key for key in keys if not pool[key]["control"]], want_data)]
+    # Fill a draw to its count, half of it control lines
+    def fill(keys, held, count, draw, test=None):
+        want = max(0, count - len(held))
+        control = min(want, max(0, count // 2 - sum(row["class"] == "control" for row in held)))
+        return (take([key for key in keys if pool[key]["control"]], control, "control", draw, test)
+                and take([key for key in keys if not pool[key]["control"]], want - control,
+                         "datapath", draw, test))
 
-    # Fill the main draw, keeping the two classes level
-    main = [row for row in rows if not row["draw"].startswith("part ")]
-    wanted = max(0, options.count - len(main))
-    want_control = max(0, (len(main) + wanted) // 2
-                       - sum(row["class"] == "control" for row in main))
-    if not fill(classes(pool, want_control, max(0, wanted - want_control)), "main"):
+    # Fill the main draw
+    if not fill(list(pool), [row for row in rows if not row["draw"].startswith("part ")],
+                options.count, "main"):
         return 1
 
     # Draw one line alone for a required unit that holds no row
     for unit in REQUIRED_UNITS:
         if not any(row["unit"] == unit for row in rows + added):
             log(f"no row in {unit}, drawing one line of it alone")
-            if not fill([("any", [key for key in pool if pool[key]["unit"] == unit], 1)],
+            if not take([key for key in pool if pool[key]["unit"] == unit], 1, "any",
                         f"unit {unit}"):
                 return 1
 
-    # Fill each part to its own rows, keeping the two classes level
+    # Fill each part from its own lines
     for name in options.parts:
         unit, places, count, test = PARTS[name]
         keys = [key for key, line in pool.items() if line["unit"] == unit and any(
             re.fullmatch(files, os.path.basename(line["file"]))
             and (pattern is None or re.search(pattern, line["text"])) for files, pattern in places)]
         held = [row for row in rows + added if row["draw"] == f"part {name}"]
-        want = max(0, count - len(held))
-        want_control = min(want, max(0, count // 2 - sum(row["class"] == "control" for row in held)))
-        log(f"part {name}: {len(keys)} eligible lines, {len(held)} rows held, drawing {want}")
-        if not keys or not fill(classes(keys, want_control, want - want_control),
-                                f"part {name}", test):
+        log(f"part {name}: {len(keys)} eligible lines, {len(held)} rows held, "
+            f"drawing {max(0, count - len(held))}")
+        if not keys or not fill(keys, held, count, f"part {name}", test):
             return 1
 
     # Append the new rows
