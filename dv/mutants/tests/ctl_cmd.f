@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/mutants/tests
 -f rtl/ard_prims.f
 rtl/ard_ctl_cmd.v
 rtl/sva/ard_fifo_chk.sv

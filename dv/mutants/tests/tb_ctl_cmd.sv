@@ -19,19 +19,7 @@ module tb_ctl_cmd;
   localparam logic [3:0] STATUS_DONE = 4'd0;
   localparam logic [3:0] STATUS_BAD_CMD = 4'd5;
 
-  logic aclk = 1'b0;
-  logic aresetn = 1'b0;
-  int unsigned cycle = 0;
-  int errors = 0;
   int issued = 0;
-
-  logic wr_en = 1'b0;
-  logic [9:0] wr_word = '0;
-  logic [31:0] wr_data = '0;
-  logic wr_done;
-  logic wr_error;
-  logic [9:0] rd_word = '0;
-  logic [31:0] rd_data;
 
   logic epoch;
   logic [1:0] policy_valid;
@@ -56,17 +44,7 @@ module tb_ctl_cmd;
   logic cpl_failed;
   logic commit_done;
 
-  initial begin
-    #4;
-    forever #1 aclk = ~aclk;
-  end
-
-  always @(posedge aclk) cycle <= cycle + 1;
-
-  // Stop a run that hangs
-  always @(posedge aclk) begin
-    if (cycle == WATCHDOG_CYCLES) $fatal(1, "tb_ctl_cmd: watchdog after %0d cycles", cycle);
-  end
+  `include "tb_ctl_port.svh"
 
   ard_ctl_cmd u_dut (
       .aclk          (aclk),
@@ -176,9 +154,7 @@ module tb_ctl_cmd;
   endtask
 
   initial begin
-    repeat (6) @(negedge aclk);
-    aresetn = 1'b1;
-    repeat (4) @(negedge aclk);
+    leave_reset();
 
     // Only a write strobe stages an argument word
     write_word(WORD_CMD_DATA + 10'd3, 32'h1111_2222);

@@ -15,20 +15,10 @@ module tb_ctl_tbl;
   localparam logic [9:0] WORD_CMD = 10'h023;
   localparam logic [9:0] WORD_DATA = 10'h040;
 
-  logic aclk = 1'b0;
-  logic aresetn = 1'b0;
-  int unsigned cycle = 0;
-  int errors = 0;
   int write_errors = 0;
   int writes = 0;
   int unsigned next_addr = FILL_START;
 
-  logic wr_en = 1'b0;
-  logic [9:0] wr_word = '0;
-  logic [31:0] wr_data = '0;
-  logic wr_done;
-  logic wr_error;
-  logic [31:0] rd_data;
   logic busy;
   logic tbl_req;
   logic tbl_we;
@@ -38,17 +28,7 @@ module tb_ctl_tbl;
   logic [`ARD_TBL_DATA_W-1:0] tbl_wdata;
   logic rfc_tbl_ack = 1'b0;
 
-  initial begin
-    #4;
-    forever #1 aclk = ~aclk;
-  end
-
-  always @(posedge aclk) cycle <= cycle + 1;
-
-  // Stop a run that hangs
-  always @(posedge aclk) begin
-    if (cycle == WATCHDOG_CYCLES) $fatal(1, "tb_ctl_tbl: watchdog after %0d cycles", cycle);
-  end
+  `include "tb_ctl_port.svh"
 
   ard_ctl_tbl u_dut (
       .aclk          (aclk),
@@ -58,7 +38,7 @@ module tb_ctl_tbl;
       .wr_data       (wr_data),
       .wr_done       (wr_done),
       .wr_error      (wr_error),
-      .rd_word       (10'd0),
+      .rd_word       (rd_word),
       .rd_data       (rd_data),
       .active_epoch  (1'b0),
       .commit_pending(1'b0),
@@ -105,9 +85,7 @@ module tb_ctl_tbl;
   endtask
 
   initial begin
-    repeat (6) @(negedge aclk);
-    aresetn = 1'b1;
-    repeat (4) @(negedge aclk);
+    leave_reset();
 
     // Fill five entries of a phase-0 table in the shadow bank
     write_word(WORD_DATA, 32'h5a5a_0001);
