@@ -37,12 +37,9 @@ def accepted(row):
 
 
 def apply_row(tree, row):
-    """Change the row's line in a copy, at the copy of its text nearest the recorded line."""
+    """Change the copy of the row's text nearest the recorded line."""
     path = os.path.join(tree, row["file"])
-    if not os.path.exists(path):
-        return None
-    with open(path) as handle:
-        lines = handle.read().split("\n")
+    lines = open(path).read().split("\n") if os.path.exists(path) else []
     matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
         return None
@@ -58,37 +55,42 @@ def apply_row(tree, row):
     return number, ", ".join(notes)
 
 
-def run_copy(options, folder, test, row, timeout):
-    """Run a test in a fresh copy of the sources with the row applied."""
+def result_path(options, row):
+    return os.path.join(options.work, row["id"], "result.json")
+
+
+def run_row(options, row):
+    """Run the row's test in a fresh copy of the sources with the row applied."""
+    folder = os.path.join(options.work, row["id"])
     tree = os.path.join(folder, "tree")
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(os.getcwd(), tree, symlinks=True,
                     ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    result = {"outcome": "", "detail": "", "note": "", "seconds": 0}
     applied = apply_row(tree, row)
     if applied is None:
-        return dict(result, outcome="line gone", detail=f"the old text is not in {row['file']}")
-    log(f"{row['id']}: {row['file']}:{applied[0]} {row['operator']}, running {test}")
-    result["note"] = applied[1]
+        return {"outcome": "line gone", "detail": f"the old text is not in {row['file']}",
+                "note": "", "seconds": 0}
+    log(f"{row['id']}: {row['file']}:{applied[0]} {row['operator']}, running {row['test']}")
 
     # Run make without the parent's job server, so that each copy takes one job
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-    if options.cxxflags and test not in options.optimized:
+    if options.cxxflags and row["test"] not in options.optimized:
         environment["CXXFLAGS"] = options.cxxflags
-    command = ["make", "--no-print-directory", test, "BUILD=build", f"SEED={options.seed}",
+    command = ["make", "--no-print-directory", row["test"], "BUILD=build", f"SEED={options.seed}",
                f"JOBS={options.make_jobs}", f"BUILD_JOBS={options.make_jobs}"]
     start = time.monotonic()
     with open(os.path.join(tree, "run.log"), "w") as output:
         process = subprocess.Popen(command, cwd=tree, stdout=output, stderr=subprocess.STDOUT,
                                    env=environment, start_new_session=True)
         try:
-            status = process.wait(timeout=timeout)
+            status = process.wait(timeout=options.timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             status = None
-    result["seconds"] = round(time.monotonic() - start)
+    result = {"outcome": "survived", "detail": "", "note": applied[1],
+              "seconds": round(time.monotonic() - start)}
 
     # Tell a failed build from a failed run by the simulator executable, then
     # remove the build to bound the disk use
@@ -98,42 +100,16 @@ def run_copy(options, folder, test, row, timeout):
                 for place, _, names in os.walk(build) for name in names)
     shutil.rmtree(build, ignore_errors=True)
     if status is None:
-        return dict(result, outcome="time-out", detail=f"no result after {timeout} s")
+        return dict(result, outcome="time-out", detail=f"no result after {options.timeout} s")
     if status == 0:
-        return dict(result, outcome="pass")
+        return result
     with open(os.path.join(tree, "run.log"), errors="replace") as handle:
         text = [line.strip() for line in handle if line.strip()]
     reasons = sorted((line for line in text if REASON.search(line)
                       and not line.startswith(COMMANDS) and "grep " not in line),
                      key=lambda line: not STRONG_REASON.search(line))
     detail = (reasons or text[-1:] or [f"make exited with {status}"])[0][:160]
-    return dict(result, outcome="fail" if built else "build error", detail=detail)
-
-
-def result_path(options, *names):
-    return os.path.join(options.work, *names, "result.json")
-
-
-def read_result(path):
-    if not os.path.exists(path):
-        return None
-    with open(path) as handle:
-        return json.load(handle)
-
-
-def write_result(path, result):
-    os.makedirs(os.path.dirname(path), exist_ok=True)
-    with open(path, "w") as handle:
-        json.dump(result, handle, indent=1)
-
-
-def baseline(options, test):
-    """Outcome of the row's test on the unchanged sources, from make test's record."""
-    path = os.path.join(options.results, test.removeprefix("test-") + ".status")
-    if not os.path.exists(path):
-        return "missing"
-    with open(path) as handle:
-        return handle.read().strip()
+    return dict(result, outcome="killed" if built else "build error", detail=detail)
 
 
 def command_list(options, rows):
@@ -147,11 +123,10 @@ def command_one(options, rows):
     row = next((row for row in rows if row["id"] == options.name), None)
     if row is None:
         raise SystemExit(f"mutants: no row {options.name} in {options.table}")
-    result = run_copy(options, os.path.join(options.work, row["id"]), row["test"], row,
-                      options.timeout or 1200)
-    result["outcome"] = {"pass": "survived", "fail": "killed"}.get(result["outcome"],
-                                                                  result["outcome"])
-    write_result(result_path(options, row["id"]), result)
+    result = run_row(options, row)
+    os.makedirs(os.path.dirname(result_path(options, row)), exist_ok=True)
+    with open(result_path(options, row), "w") as handle:
+        json.dump(result, handle, indent=1)
     log(f"{row['id']}: {result['outcome']} in {result['seconds']} s {result['detail']}")
     return 0
 
@@ -162,11 +137,13 @@ def command_summary(options, rows):
     lines = []
     counts = {}
     for row in rows:
-        result = read_result(result_path(options, row["id"])) or {
+        path = result_path(options, row)
+        result = json.load(open(path)) if os.path.exists(path) else {
             "outcome": "not run", "detail": "", "note": "", "seconds": 0}
+        status = os.path.join(options.results, row["test"].removeprefix("test-") + ".status")
         if accepted(row):
             result = {"outcome": "not run", "detail": row["status"], "note": "", "seconds": 0}
-        elif baseline(options, row["test"]) != "pass":
+        elif not os.path.exists(status) or open(status).read().strip() != "pass":
             result = dict(result, outcome="no baseline",
                           detail=f"{row['test']} does not pass on the unchanged RTL")
         outcome = result["outcome"]
@@ -208,8 +185,7 @@ def command_prove(options, rows):
     if apply_row(os.path.join(folder, "gate"), row) is None:
         log(f"{row['id']}: line gone, nothing to prove")
         return 1
-    with open(config) as handle:
-        text = handle.read().replace("@GOLD@", os.path.join(folder, "gold"))
+    text = open(config).read().replace("@GOLD@", os.path.join(folder, "gold"))
     with open(os.path.join(folder, "job.eqy"), "w") as handle:
         handle.write(text.replace("@GATE@", os.path.join(folder, "gate")))
     log(f"{row['id']}: proving the fault equivalent")
@@ -239,8 +215,7 @@ def main():
     parser.add_argument("--cxxflags", default="", help="C++ flags of the copies' builds")
     parser.add_argument("--optimized", action="append", default=[],
                         help="test whose builds keep their own C++ flags")
-    parser.add_argument("--timeout", type=int, default=0,
-                        help="seconds for one run, 20 minutes when 0")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds for one run")
     options = parser.parse_args()
     options.work = os.path.abspath(options.work)
     if options.command in ("one", "prove") and not options.name:
