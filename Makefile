@@ -327,22 +327,23 @@ include dv/coverage/coverage.mk
 include formal/formal.mk
 
 # CI runs in two steps (.ci/run). The first builds what most tests wait for
-# with every core. The second names ci-first ahead of its other goals and
+# with every core, and runs lint and elab on the cores that the build's last
+# compiles leave idle. The second names ci-first ahead of its other goals and
 # builds each simulator with one job, so that each job takes one core and
-# the jobs below start first, longest first. Make starts jobs in the order
-# of its goals and their prerequisites, and a job whose prerequisite is
-# still running starts only after make has started every other job, so a
-# long job must find its prerequisites built.
-CI_PREPARE := model tb-build tb-cases tb-review-cases parse-cases
-CI_FIRST := formal-run-ftab_forward result-ftab-unit result-tb_bigframe \
-  result-tb_capacity result-tb_proxy_mix formal-run-ftab_keep formal-run-ftab_seq \
-  formal-run-vxlate result-label result-tb_rate result-tb_proxy_load result-tb_reset \
-  result-tb_reset_state result-tb_flood result-tb_ageing result-tb_proxy_modes \
-  result-tb_proxy_setup result-tb_proxy_cookie result-tb_proxy result-tb_overrun \
-  result-tb_cntsweep result-tb_commit result-tb_overlay result-tb_rules \
-  result-tb_flows result-tb_handshake result-tb_proxy_mix_race \
-  result-ftab-quick result-ftab_smoke_full result-ftab_smoke_small \
-  formal-run-ftab_proxy_p2 formal-run-ftab_codes
+# the jobs below start first, longest first by their measured processor
+# time. Make starts jobs in the order of its goals and their prerequisites,
+# and a job whose prerequisite is still running starts only after make has
+# started every other job, so a long job must find its prerequisites built.
+CI_PREPARE := model tb-build tb-cases tb-review-cases parse-cases lint elab
+CI_FIRST := result-tb_proxy_mix result-ftab-unit result-tb_proxy_setup \
+  result-tb_proxy_modes formal-run-ftab_keep result-tb_bigframe result-tb_capacity \
+  result-tb_ageing formal-run-vxlate formal-run-ftab_proxy_p2 formal-run-ftab_forward \
+  formal-run-ftab_seq result-review_placement formal-run-ftab_codes result-label \
+  result-tb_rate result-tb_proxy_load formal-run-ftab_reach result-tb_cntsweep \
+  result-tb_proxy result-tb_overrun result-ftab_smoke_full result-tb_proxy_cookie \
+  result-tb_reset_state result-tb_overlay result-tb_reset result-tb_proxy_mix_race \
+  result-tb_flood result-tb_commit result-tb_rules result-tb_flows result-tb_handshake \
+  result-ftab-quick result-ftab_smoke_small
 
 # Keep to the tests and proofs that exist, so that a renamed one changes
 # only the order

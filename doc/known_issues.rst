@@ -413,18 +413,93 @@ Table fills
    of the time of CI.
 
 CI time
-   The requirements aim CI at half an hour. The whole of ``.ci/run`` has
-   not been timed since its schedule changed, because a timing needs an
-   idle machine. Single runs of the longest jobs with coverage builds, on
-   a shared 8-core machine while other work kept its load at 16 to 39,
-   took these processor times: ``test-tb_bigframe`` 924 s,
-   ``test-tb_proxy_mix`` 842 s, ``test-ftab-unit`` 788 s with
-   ``test-ftab_wrap`` 148 s in the same job, ``test-tb_rate`` 325 s and
-   ``test-tb_proxy_load`` 218 s, and ``test-label`` 312 s with
-   ``test-label_model`` 33 s. Each of them is well under half an hour, so
-   the time of a run is set by the total processor time of its jobs
-   divided among the cores. The table fills above take most of the
-   cycles of every top-level test that loads a whole policy.
+   The requirements aim CI at half an hour, and the target is a run of
+   ``.ci/run`` under 35 minutes on a clean clone on an idle 8-core
+   machine. CI's own run of the revision before the present schedule
+   passed in 3,553 s. The present schedule has not been measured as a
+   whole, because a timing needs an idle machine.
+
+   The jobs below take the most processor time. Their wall-clock times
+   were taken on the shared machine, whose load stretches them by up to
+   3.4 times their processor time, so only the processor time tells how
+   long a job is in itself. The clean-clone run of an earlier revision
+   spent 49 minutes in its first step for the same reason: the testbench
+   build took 2,840 s at a load of about 50, while its compile needs
+   about 1,400 s of processor time, or about 330 s on 8 idle cores.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Job
+        - Processor s
+        - Wall s
+        - Load
+      * - ``test-tb_proxy_mix``
+        - 1,037
+        - 1,795
+        - about 50
+      * - ``test-ftab-unit`` with ``test-ftab_wrap``, build included
+        - 936
+        - 3,027
+        - 26 to 39
+      * - ``test-tb_proxy_setup``
+        - 867
+        - 1,724
+        - about 50
+      * - ``test-tb_proxy_modes``
+        - 842
+        - 1,707
+        - about 50
+      * - ``formal-run-ftab_keep`` (depth 18)
+        - 745
+        - 1,535
+        - beside a CI run
+      * - ``test-tb_bigframe``
+        - 683
+        - 1,154
+        - about 50
+      * - ``test-tb_capacity``
+        - 677
+        - 1,147
+        - about 50
+      * - ``test-tb_ageing``
+        - 628
+        - 1,385
+        - about 50
+      * - ``formal-run-vxlate``
+        - 546
+        - 977
+        - about 50
+      * - ``formal-run-ftab_proxy_p2``
+        - 513
+        - 2,149
+        - 30 to 50
+
+   The first step of ``.ci/run`` now runs ``lint`` and ``elab`` beside
+   the testbench build, on the cores that its last compiles leave idle,
+   and ``CI_FIRST`` starts the jobs of the second step in the order of
+   the table. Row m23 runs against ``test-mutants_ctl_tbl``, which kills
+   it in 36 s instead of 101 s.
+
+   The critical path is the testbench build, ``test-tb_proxy_mix`` and
+   the coverage merge, about 1,430 s, both before and after the change.
+   The run is bound by its processor time instead, about 27,200 s before
+   and 26,200 s after, which 8 cores need at least 55 minutes for. These
+   sums take the processor times above, those of the other top-level
+   tests, proofs and unit tests from single runs, the mutant rows from
+   one run of the whole table, and 270 s for each of the five top-level
+   tests that were not timed (as many as a whole policy load costs). A
+   model of the order in which ``make -j8`` starts these jobs gives
+   3,879 s for the previous schedule, against the 3,553 s measured, and
+   3,636 s for the present one, or about 3,330 s scaled by the same
+   ratio. The schedule alone cannot reach 35 minutes, which needs about
+   10,000 s less processor time. The two largest shares are the mutant
+   rows (about 6,600 s, most of it the simulator builds of their copies)
+   and the table fills of about 20 top-level tests (about 250 s each).
+   The Verilator output of the flow-table testbench with row m16 applied
+   differs from the unchanged one in 1 of 46 C++ files, and with row m12
+   in 14, so copies compiled file by file through the compiler cache
+   would rebuild only those. Neither change is made in this revision.
 
 SYN proxy captures
    The generated frames and translations that the proxy tests expect

@@ -303,9 +303,11 @@ seed 1 and killed all 44 rows that are not waived, in 75 minutes of
 wall-clock time on a shared 8-core machine at a load of about 30, with the
 copies at a lower priority. In that run m21 still named ``test-ovlctl``,
 and the proxy rows already named ``test-ftab-quick``. ``make mutants
-MUTANT_SELECT=m21`` then killed m21 with ``test-mutants_ctl_tbl``. The
-status column of the table holds the outcome of the last run of each row,
-and the table below says how each row was caught.
+MUTANT_SELECT=m21`` then killed m21 with ``test-mutants_ctl_tbl``. m23
+named ``test-ovlctl`` in that run too, which killed it in 101 s, and
+``test-mutants_ctl_tbl`` killed it in 36 s and 6 s in two runs, so CI
+runs it there. The status column of the table holds the outcome of the
+last run of each row, and the table below says how each row was caught.
 
 .. list-table::
    :header-rows: 1
@@ -440,8 +442,8 @@ and the table below says how each row was caught.
      - ctl
      - data
      - constant
-     - ``test-ovlctl``
-     - TBL_CMD write refused with SLVERR
+     - ``test-mutants_ctl_tbl``
+     - table window idle with none of the filled entries written
    * - m24
      - rfc
      - data
