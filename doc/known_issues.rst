@@ -438,6 +438,14 @@ CI time
         - 1,037
         - 1,795
         - about 50
+      * - ``test-tb_commit``
+        - 1,034
+        - 1,222
+        - 13
+      * - ``test-tb_rules``
+        - 989
+        - 1,510
+        - 13
       * - ``test-ftab-unit`` with ``test-ftab_wrap``, build included
         - 936
         - 3,027
@@ -466,40 +474,43 @@ CI time
         - 628
         - 1,385
         - about 50
-      * - ``formal-run-vxlate``
-        - 546
-        - 977
-        - about 50
-      * - ``formal-run-ftab_proxy_p2``
-        - 513
-        - 2,149
-        - 30 to 50
 
    The first step of ``.ci/run`` now runs ``lint`` and ``elab`` beside
    the testbench build, on the cores that its last compiles leave idle,
-   and ``CI_FIRST`` starts the jobs of the second step in the order of
-   the table. Row m23 runs against ``test-mutants_ctl_tbl``, which kills
-   it in 36 s instead of 101 s.
+   and ``CI_FIRST`` starts the jobs of the second step longest first by
+   these figures. ``test-tb_commit`` and ``test-tb_rules``, which had
+   stood near the end of that list, now come second and third. Row m23
+   runs against ``test-mutants_ctl_tbl``, which kills it in 36 s instead
+   of 101 s. No other row has a shorter test that kills it: ``test-mutants_ctl_cmd`` leaves m14 and m43 alive, and
+   the slowest row, m20 (376 s), stays on ``test-ovlctl``, the only unit
+   test of the overlay.
 
    The critical path is the testbench build, ``test-tb_proxy_mix`` and
    the coverage merge, about 1,430 s, both before and after the change.
-   The run is bound by its processor time instead, about 27,200 s before
-   and 26,200 s after, which 8 cores need at least 55 minutes for. These
-   sums take the processor times above, those of the other top-level
-   tests, proofs and unit tests from single runs, the mutant rows from
-   one run of the whole table, and 270 s for each of the five top-level
-   tests that were not timed (as many as a whole policy load costs). A
-   model of the order in which ``make -j8`` starts these jobs gives
-   3,879 s for the previous schedule, against the 3,553 s measured, and
-   3,636 s for the present one, or about 3,330 s scaled by the same
-   ratio. The schedule alone cannot reach 35 minutes, which needs about
-   10,000 s less processor time. The two largest shares are the mutant
-   rows (about 6,600 s, most of it the simulator builds of their copies)
-   and the table fills of about 20 top-level tests (about 250 s each).
-   The Verilator output of the flow-table testbench with row m16 applied
-   differs from the unchanged one in 1 of 46 C++ files, and with row m12
-   in 14, so copies compiled file by file through the compiler cache
-   would rebuild only those. Neither change is made in this revision.
+   The run is bound by its processor time instead, about 28,100 s before
+   and 27,100 s after, which 8 cores need 56 minutes for at these
+   figures. These sums take the figures above, single runs of the other top-level tests,
+   proofs and larger unit tests, one run of the whole mutant table, and
+   about 1,900 s of assumed times for the smaller unit, four-state and
+   review tests, which were not timed. The figures overstate the times
+   of an idle machine by about 12 %, because a model of the order in
+   which ``make -j8`` starts these jobs gives 4,034 s for the previous
+   schedule, against the 3,553 s measured. The same model gives 3,556 s
+   for the present schedule, or about 3,130 s (52 minutes) scaled by
+   that ratio. The schedule
+   alone cannot reach 35 minutes, which needs about 9,000 s less
+   processor time. The two largest shares are the mutant rows (about
+   5,700 s, most of it the simulator builds of their copies) and the
+   table fills of about 20 top-level tests (about 250 s each).
+
+   Copies built file by file through the compiler cache were tried for
+   the flow-table rows. Reruns of rows m12, m16 and m27 with all their
+   files in the cache took 41 to 45 s each instead of 167 to 184 s, but
+   row m10, whose change reaches many of the 46 files, took 252 s against
+   216 s for a copy built in one piece, so the copies are still built in
+   one piece. The cache finds such files only with its
+   ``include_file_mtime`` and ``include_file_ctime`` sloppiness, because
+   Verilator writes its headers just before the compile.
 
 SYN proxy captures
    The generated frames and translations that the proxy tests expect
