@@ -27,8 +27,7 @@ MUTANT_RUN = $(PYTHON) $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) \
 
 .PHONY: mutants mutants-draw mutants-prove
 
-# Directed tests written for rows that the unit tests missed, or caught
-# only at the end of a long watchdog
+# Directed tests for rows that the unit tests missed or caught slowly
 TESTS += mutants_ctl_cmd mutants_ctl_tbl
 $(eval $(call verilator_test,mutants_ctl_cmd,tb_ctl_cmd,$(MUTANT_DIR)/tests/ctl_cmd.f))
 $(eval $(call verilator_test,mutants_ctl_tbl,tb_ctl_tbl,$(MUTANT_DIR)/tests/ctl_tbl.f))
