@@ -26,7 +26,7 @@ PNR_MACRO_LIBS = $(addprefix $(PNR_LIB_DIR)/,$(addsuffix .lib,$(PNR_MACRO_NAMES)
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-netlist-check pnr-equiv pnr-equiv-synth pnr-sim-smoke pnr-sim-reset
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-netlist-check pnr-netlist-check-planted pnr-equiv pnr-equiv-synth pnr-sim-smoke pnr-sim-reset
 
 # Run both checks of the layout, and fail if either fails
 pnr: pnr-flow
@@ -97,12 +97,14 @@ pnr-flow: pnr-synth
 	  > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 
 # The report also checks every connection of the routed netlist with
-# gatesyn's lint, the cells read as their models and the macros as boxes.
-# pnr-netlist-check runs the same check on another netlist.
+# gatesyn's lint, the cells read as their models and the macros as boxes,
+# and then looks for open inputs with gatesyn's design queries, the cells
+# and macros read from their libraries. pnr-netlist-check runs the same
+# check on another netlist.
 PNR_CHECK = bash $(PNR_ROOT)/tools/pnr_netlist_check.sh
 PNR_CHECK_SETTINGS = CHECK_DIR=$(PNR_BUILD)/check CHECK_TOP=$(REDUCED_TOP) \
   CHECK_LIBS="$(PNR_SLOW_LIBS)" CHECK_MACROS="$(PNR_MACRO_NAMES)" \
-  CHECK_MACRO_MODELS="$(MACRO_MODEL_FILES)" GATESYN=$(GATESYN)
+  CHECK_MACRO_MODELS="$(MACRO_MODEL_FILES)" CHECK_MACRO_LIBS="$(PNR_MACRO_LIBS)" GATESYN=$(GATESYN)
 PNR_CHECK_NETLIST ?= $(PNR_NETLIST)
 
 pnr-report:
@@ -111,6 +113,40 @@ pnr-report:
 
 pnr-netlist-check:
 	$(PNR_CHECK_SETTINGS) $(PNR_CHECK) $(abspath $(PNR_CHECK_NETLIST))
+
+# Deliberate test faults. Each copy of the synthesized netlist holds one
+# planted fault and must fail the connection check with the line given for
+# it, and the netlist itself must pass. A copy that fails for another reason,
+# or on which a run was killed, does not count.
+PNR_PLANT_DIR = $(PNR_BUILD)/planted
+PNR_PLANTS = salt_cut:planted_cut.is.used.but.has.no.driver \
+  macro_open:u_tile/we_in.is.open unit_open:u_rfc/lbl_valid.is.open
+
+pnr-netlist-check-planted:
+	@test -f $(PNR_NETLIST) || { echo "pnr-netlist-check-planted: missing netlist $(PNR_NETLIST)"; exit 1; }
+	@echo "pnr-netlist-check-planted: deliberate test faults in copies of $(PNR_NETLIST)"
+	@rm -rf $(PNR_PLANT_DIR) && bash pnr/plant_faults.sh $(PNR_NETLIST) $(PNR_PLANT_DIR)
+	@status=0; \
+	for plant in $(PNR_PLANTS); do \
+	  name=$${plant%%:*}; expected=$${plant#*:}; \
+	  echo "pnr-netlist-check-planted: checking $$name, a deliberate test fault"; \
+	  if $(PNR_CHECK_SETTINGS) CHECK_DIR=$(PNR_PLANT_DIR)/$$name $(PNR_CHECK) $(PNR_PLANT_DIR)/$$name.v \
+	      > $(PNR_PLANT_DIR)/$$name.log 2>&1; then \
+	    echo "pnr-netlist-check-planted: FAIL, $$name passed the check"; status=1; \
+	  elif grep -q 'exit 1[2-9][0-9]$$' $(PNR_PLANT_DIR)/$$name.log; then \
+	    echo "pnr-netlist-check-planted: FAIL, a run on $$name was killed"; status=1; \
+	  elif grep -q "$$expected" $(PNR_PLANT_DIR)/$$name.log; then \
+	    echo "pnr-netlist-check-planted: $$name failed the check as it must"; \
+	  else \
+	    echo "pnr-netlist-check-planted: FAIL, $$name failed without the expected finding"; status=1; \
+	  fi; \
+	  sed 's/^/    /' $(PNR_PLANT_DIR)/$$name.log; \
+	done; \
+	echo "pnr-netlist-check-planted: checking the netlist itself"; \
+	$(PNR_CHECK_SETTINGS) CHECK_DIR=$(PNR_PLANT_DIR)/unchanged $(PNR_CHECK) $(PNR_NETLIST) || status=1; \
+	[ $$status -eq 0 ] && echo "pnr-netlist-check-planted: PASS, every planted fault found and the netlist clean" \
+	  || echo "pnr-netlist-check-planted: FAIL"; \
+	exit $$status
 
 # Equivalence of the routed netlist with the RTL of the same sizes, unit
 # by unit. The whole flat top found no answer within its budget, so each

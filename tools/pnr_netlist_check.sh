@@ -10,6 +10,7 @@ top=${CHECK_TOP:?}
 libs=${CHECK_LIBS:?}
 macros=${CHECK_MACROS:-}
 macro_models=${CHECK_MACRO_MODELS:-}
+macro_libs=${CHECK_MACRO_LIBS:-}
 gatesyn=${GATESYN:-gatesyn}
 
 fail() {
@@ -19,6 +20,7 @@ fail() {
 
 [ -f "$netlist" ] || fail "missing netlist $netlist"
 command -v "$gatesyn" > /dev/null || fail "missing $gatesyn"
+[ -z "$macros" ] || [ -n "$macro_libs" ] || fail "no libraries for the macros $macros"
 mkdir -p "$folder" || fail "cannot make $folder"
 
 # Write a simulation model of every library cell, so that each cell reads
@@ -60,6 +62,17 @@ if [ -n "$units" ]; then
   unit_boxes=()
   for item in $units; do unit_boxes+=(--blackbox "$item"); done
   check units_as_boxes "${unit_boxes[@]}" || failed=1
+fi
+
+# Look for inputs with no net at all, which lint passes wherever nothing
+# reads them: a pin of a macro box, or a unit input that the unit leaves
+status=0
+$gatesyn --no-guess "$(dirname "$0")/pnr_open_pins.tcl" top="$top" netlist="$netlist" \
+  libs="$libs $macro_libs" > "$folder/open_pins.log" 2>&1 || status=$?
+grep -E '^(Warning|ERROR|open_pins)' "$folder/open_pins.log" | grep -v 'BASE-008' | head -22 | sed 's/^/    /'
+echo "netlist-check: open_pins, exit $status"
+if [ $status -ne 0 ] || ! grep -q '^open_pins: 0 of [1-9]' "$folder/open_pins.log"; then
+  failed=1
 fi
 
 [ $failed -eq 0 ] || fail "FAIL, see $folder"
