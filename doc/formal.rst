@@ -43,16 +43,17 @@ smtbmc with Bitwuzla, the verdict port proofs smtbmc with Yices, and
 k-induction proof runs its base case and its induction step side by side,
 in two processes.
 
-The table gives the result of each proof on this revision, with its wall
-time and processor time in seconds, measured with ``make formal-NAME``, at
-most three proofs at once. ``ftab_seq``, ``ftab_keep`` and
-``ftab_forward_deep`` ran the same configuration by hand on a copy of the
-revision. The flow-table runs without the proxy were made before the last
-change of the check stage, which acts only on a proxied entry, and were
-not run again. ``vxlate`` ran on an earlier commit with the same verdict
-port files. The machine was shared with a layout and other jobs at a load
-of 25 to 50 on 8 cores (11 to 15 for ``vxlate``), which stretches the wall
-time far beyond the processor time.
+The table gives the result of each proof with its wall time and processor
+time in seconds, as sby reports them, measured with ``make
+formal-run-NAME``, at most three proofs at once. The flow-table proofs ran
+on this revision, and the others on an earlier commit with the same files
+for their units. The machine was shared with a layout, syntheses and
+simulation builds, which stretches the wall time far beyond the processor
+time. The load on its 8 cores was 10 to 51 for the flow-table proofs of
+``make formal``, 9 to 18 for those of ``make formal-deep``, 25 to 50 for
+the other proofs and 11 to 15 for ``vxlate``. The row of ``ftab_keep``
+is from a second run at a load of 6 to 9, because the first stopped at
+its limit.
 
 .. list-table::
    :header-rows: 1
@@ -64,15 +65,15 @@ time far beyond the processor time.
    * - ``ftab_seq``
      - ``ard_ftab`` with ``ard_state``, 1 table of 2 buckets by 2 ways
      - bounded, depth 17
-     - pass, 1,928 s (466 s)
+     - pass, 3,092 s (646 s)
    * - ``ftab_keep``
      - the same
      - bounded, depth 18
-     - pass, 1,535 s (745 s)
+     - pass, 569 s (583 s)
    * - ``ftab_forward``
      - the same
      - bounded, depth 14
-     - pass, 1,768 s (524 s)
+     - pass, 3,134 s (659 s)
    * - ``vxlate``
      - ``ard_verdict_port``, free beats at the end of the line
      - unbounded, k-induction with k = 5
@@ -80,19 +81,19 @@ time far beyond the processor time.
    * - ``ftab_proxy_p2``
      - ``ftab_seq_proxy`` without its assumption
      - bounded, depth 16
-     - pass, 2,149 s (513 s)
+     - pass, 1,337 s (418 s)
    * - ``ftab_codes``
      - ``ftab_seq_proxy`` with the unassigned action codes 5 to 7 as well
      - bounded, depth 15
-     - pass, 922 s (364 s)
+     - pass, 1,106 s (344 s)
    * - ``ftab_epoch``
      - as ``ftab_seq``, 4 tables of 2 buckets by 2 ways
      - unbounded, k-induction with k = 7
-     - pass, 215 s (91 s)
+     - pass, 330 s (114 s)
    * - ``ftab_reach``
      - as ``ftab_seq``
      - cover, depth 20
-     - reached, 953 s (310 s)
+     - reached, 823 s (306 s)
    * - ``vmerge_reach``
      - as ``vxlate``
      - cover, depth 100
@@ -124,43 +125,42 @@ time far beyond the processor time.
    * - ``ftab_forward_deep``
      - as ``ftab_seq`` (``make formal-deep``)
      - bounded, depth 15
-     - fail, time-out at 40 minutes, after steps 0 to 13 passed in 1,851 s
+     - pass, 1,523 s (834 s)
    * - ``ftab_forward7``
      - as ``ftab_seq``, no operations in cycles 6 to 8 (``make formal-deep``)
      - bounded, depth 17
-     - pass, 1,139 s (523 s)
+     - pass, 525 s (426 s)
    * - ``ftab_seq7``
      - as ``ftab_seq``, no operations in cycles 5 to 8 (``make formal-deep``)
      - bounded, depth 20
-     - pass, 964 s (456 s)
+     - pass, 442 s (364 s)
    * - ``ftab_seq_proxy``
      - as ``ftab_seq`` with a key, the PROXY action and free cookie results, no server's SYN+ACK one or two slots behind its cookie ACK (``make formal-deep``)
      - bounded, depth 19
-     - fail, time-out at 40 minutes, after steps 0 to 15 passed in 2,305 s
+     - pass, 2,446 s (1,599 s)
    * - ``ftab_reach_proxy``
      - as ``ftab_seq_proxy`` (``make formal-deep``)
      - cover, depth 18
-     - not run on this revision
+     - reached, 331 s (226 s)
    * - ``ftab_forward_proxy``
      - as ``ftab_seq_proxy`` (``make formal-deep``)
      - bounded, depth 13
-     - not run alone. The depth-14 run passed steps 0 to 12, which are the checks of depth 13, in 1,506 s and then stopped at 40 minutes
+     - pass, 777 s (394 s)
 
 The flow-table proofs stop at 60 minutes, ``vxlate`` at 30 minutes and
-every other proof at 15 minutes, and a proof stopped that way fails. The
-flow-table limit was 40 minutes in the runs of the table above, and it
-was raised because ``ftab_keep`` at depth 18 ran past it on a loaded
-machine.
+every other proof at 15 minutes, and a proof stopped that way fails.
 
 CI runs ``make formal`` beside the tests and the mutant rows, with as many
 jobs as the machine has cores, and the proofs are listed longest first so
-that they start early. The 14 proofs of ``make formal`` that finished on
-this revision need 2,939 s of processor time in all, and the longest of
-them, ``ftab_forward``, needs 524 s, so each fits well inside the 35
-minutes of CI when it has a core of its own. ``ftab_keep`` needs 745 s, the
-most of all, and passed in 1,535 s beside a CI run. ``ftab_forward`` runs one step shorter in CI than
-``ftab_forward_deep``, because its last step costs more than the steps
-before it. No run on an idle machine was made.
+that they start early. The 15 proofs of ``make formal`` need 3,741 s of
+processor time in all, and the longest of them, ``ftab_forward``, needs
+659 s, so each fits well inside the 35 minutes of CI when it has a core of
+its own. On a machine loaded far past its cores that no longer holds.
+At a load of 10 to 51, ``ftab_seq`` and ``ftab_forward`` took over 51
+minutes and ``ftab_keep`` ran past its limit, as the known issues
+describe. ``ftab_forward`` runs one step shorter in CI than
+``ftab_forward_deep``, because that step costs more than the steps before
+it. No run on an idle machine was made.
 
 Flow table
 ----------

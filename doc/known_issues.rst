@@ -26,20 +26,18 @@ in cycles 3 to D - 12.
 
 ``ftab_forward`` runs at depth 14 in CI (operations 1 to 4 cycles apart),
 one step less than ``ftab_forward_deep`` (depth 15) of ``make
-formal-deep``. Before the last change of the check stage, which acts only
-on a proxied entry, ``ftab_forward`` passed in 1,768 s (524 s of processor
-time) on the shared machine at a load of 30 to 45 on 8 cores, and
-``ftab_forward_deep`` stopped at its 40-minute limit after steps 0 to 13
-had passed in 1,851 s, so its last step alone costs more than the rest of
-the run.
+formal-deep``, whose last step costs more than the rest of the run. Both
+passed on this revision, ``ftab_forward`` in 3,134 s (659 s of processor
+time) at a load of 10 to 51 on 8 cores and ``ftab_forward_deep`` in
+1,523 s (834 s) at a load of 10 to 16.
 
 ``ftab_keep`` runs at depth 18, the least at which a query 3 cycles
 behind an insert in cycle 3 gives a result that its keeping check
-compares. On this revision it passed in 1,535 s (745 s of processor
-time) beside a CI run, and at depth 17 in 743 s within that CI run. Run
-beside ``ftab_forward_deep`` at a load of 30 to 45 it had passed steps 0
-to 16 in 1,610 s and then ran past the 40-minute limit of that time, so
-the flow-table proofs now stop at an hour. Its time on an idle machine
+compares. On this revision it passed in 569 s (583 s of processor time)
+at a load of 6 to 9. Run beside the other flow-table proofs of ``make
+formal`` at a load of 10 to 51, it stopped at its one-hour limit after
+steps 0 to 16 had passed in 3,044 s, with its last step undecided, so on
+a machine loaded that far the proof fails CI. Its time on an idle machine
 has not been measured.
 
 Operations 6 and 7 cycles apart are checked by ``ftab_forward7`` (depth
@@ -47,8 +45,9 @@ Operations 6 and 7 cycles apart are checked by ``ftab_forward7`` (depth
 free of operations (cycles 6 to 8 and 5 to 8), because full runs to those
 depths do not finish within the time limit. An operation 7 cycles behind
 another is the first to read the bucket back from the RAM. Both run in
-``make formal-deep``, and both passed on this revision: ``ftab_forward7``
-in 1,139 s (523 s of processor time) and ``ftab_seq7`` in 964 s (456 s).
+``make formal-deep``, and both passed on this revision at a load of 10 to
+12: ``ftab_forward7`` in 525 s (426 s of processor time) and
+``ftab_seq7`` in 442 s (364 s).
 
 The harness narrows TCP numbers and timeouts to 4 bits, so sequence wrap
 is left to simulation, and the choice of the emptiest candidate across
@@ -65,17 +64,17 @@ is not tied to its port.
 
 ``ftab_seq_proxy`` (depth 19) compares the operations entering in cycles
 3 to 7 with the SYN proxy, which takes in a P2, a P8 in the next round of
-port slots and a translated packet behind it. Its last step is the
-costliest, and the run is in ``make formal-deep`` with its cover run
-``ftab_reach_proxy``. On this revision ``ftab_seq_proxy`` stopped at its
-40-minute limit at a load of 35 to 50, after steps 0 to 15 had passed in
-2,305 s, so it compared the operations entering in cycles 3 and 4 only,
-and ``ftab_reach_proxy`` was not run. Its harness leaves out a server's SYN+ACK one or two slots behind the cookie
-ACK that creates its entry. ``ftab_proxy_p2`` (depth 16) runs without that
-assumption and ``ftab_codes`` (depth 15) offers the unassigned action
-codes 5 to 7 as well, both in CI. The case of a P2, a host insert that
-keeps the entry and two later operations of the key is not compared with
-the reference, because their results leave beyond the depth.
+port slots and a translated packet behind it. It runs in ``make
+formal-deep`` and passed on this revision in 2,446 s (1,599 s of
+processor time) at a load of 9 to 18. Its cover run ``ftab_reach_proxy``
+reached a SYN to the server in step 14, a translated verdict in step 16
+and a P8 in step 17. The harness leaves out a server's SYN+ACK one or two
+slots behind the cookie ACK that creates its entry. ``ftab_proxy_p2``
+(depth 16) runs without that assumption and ``ftab_codes`` (depth 15)
+offers the unassigned action codes 5 to 7 as well, both in CI. The case
+of a P2, a host insert that keeps the entry and two later operations of
+the key is not compared with the reference, because their results leave
+beyond the depth.
 
 Every flow-table harness assumes that two packet operations of one port
 enter at least three cycles apart, which the unit requires of its input
@@ -85,18 +84,18 @@ the assumption removes no case from the runs.
 
 ``ftab_forward_proxy`` (``make formal-deep``) runs the forwarding
 properties of ``ftab_forward`` with the proxy harness of
-``ftab_seq_proxy``. At depth 14 it found a fault of the check stage:
-after a P2, an RST with an invalid cookie that removed the entry, a
-host insert of the key and a server's SYN+ACK in cycles 3 to 6, a second
-SYN+ACK in cycle 7 reached the update stage with window check 6 wrong
-(``a_checks_current``), because the check stage took the removed entry's
-DELTA. The check stage was changed since, and the flow-table testbench
-replays that order (``make test-ftab-quick``). On this revision the
-depth-14 run stopped at its 40-minute limit at
-a load of 35 to 50, after steps 0 to 12 had passed in 1,506 s. The task
-therefore stops at depth 13, whose checks are exactly those steps, and
-the order of the fixed fault is left to the unit testbench. The depth-13
-task was not run on its own.
+``ftab_seq_proxy`` at depth 13, which checks the update stage for the
+operations entering in cycles 3 to 6. It passed on this revision in 777 s
+(394 s of processor time) at a load of 12 to 15. Depth 14 adds an
+operation in cycle 7 and reaches the order of a check-stage fault that
+has been fixed: after a P2, an RST with an invalid cookie that removed the
+entry, a host insert of the key and a server's SYN+ACK in cycles 3 to 6, a
+second SYN+ACK in cycle 7 reached the update stage with window check 6
+wrong (``a_checks_current``), because the check stage took the removed
+entry's DELTA. The flow-table testbench replays that order (``make
+test-ftab-quick``). A run at depth 14 from a copy of the configuration
+passed on this revision in 804 s (777 s of processor time) at a load of 7
+to 11, but it is not a task of ``make formal-deep``.
 
 SYN proxy
 ---------
