@@ -144,8 +144,8 @@ its limit.
      - reached, 331 s (226 s)
    * - ``ftab_forward_proxy``
      - as ``ftab_seq_proxy`` (``make formal-deep``)
-     - bounded, depth 13
-     - pass, 777 s (394 s)
+     - bounded, depth 14
+     - pass, 804 s (777 s)
 
 The flow-table proofs stop at 60 minutes, ``vxlate`` at 30 minutes and
 every other proof at 15 minutes, and a proof stopped that way fails.

@@ -28,7 +28,7 @@ depth 17
 --
 forward_proxy:
 mode bmc
-depth 13
+depth 14
 --
 keep:
 mode bmc
@@ -98,8 +98,7 @@ reach_proxy: smtbmc bitwuzla
 # time limit. forward_deep adds one step to forward, which costs more than the
 # rest of the run. keep stays at depth 18, the least that lets a query 3
 # cycles behind an insert in cycle 3 give its result. forward_proxy checks the
-# operations entering in cycles 3 to 6, because its next step does not finish
-# within the time limit.
+# same operations as forward.
 forward: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 forward_deep: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1
 forward7: read_slang --single-unit -f rtl/ard_flow.f rtl/sva/ard_ftab_chk.sv rtl/sva/ard_ftab_bind.sv sva/ard_ftab_keep_chk.sv sva/ard_ftab_seq_chk.sv ftab_formal.sv --top ftab_formal -G TABLES=1 -G IDLE_FIRST=6 -G IDLE_COUNT=3
