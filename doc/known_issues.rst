@@ -84,18 +84,21 @@ the assumption removes no case from the runs.
 
 ``ftab_forward_proxy`` (``make formal-deep``) runs the forwarding
 properties of ``ftab_forward`` with the proxy harness of
-``ftab_seq_proxy`` at depth 13, which checks the update stage for the
-operations entering in cycles 3 to 6. It passed on this revision in 777 s
-(394 s of processor time) at a load of 12 to 15. Depth 14 adds an
-operation in cycle 7 and reaches the order of a check-stage fault that
-has been fixed: after a P2, an RST with an invalid cookie that removed the
-entry, a host insert of the key and a server's SYN+ACK in cycles 3 to 6, a
-second SYN+ACK in cycle 7 reached the update stage with window check 6
-wrong (``a_checks_current``), because the check stage took the removed
-entry's DELTA. The flow-table testbench replays that order (``make
-test-ftab-quick``). A run at depth 14 from a copy of the configuration
-passed on this revision in 804 s (777 s of processor time) at a load of 7
-to 11, but it is not a task of ``make formal-deep``.
+``ftab_seq_proxy`` at depth 14, which checks the update stage for the
+operations entering in cycles 3 to 7. It passed on this revision in 804 s
+(777 s of processor time) at a load of 7 to 11. At this depth it found a
+fault of the check stage, since fixed: after a P2, an RST with an invalid
+cookie that removed the entry, a host insert of the key and a server's
+SYN+ACK in cycles 3 to 6, a second SYN+ACK in cycle 7 reached the update
+stage with window check 6 wrong (``a_checks_current``), because the check
+stage took the removed entry's DELTA. The flow-table testbench replays
+that order (``make test-ftab-quick``).
+
+No proof keeps ``a_flushed_behind``, the checker's assertion on the
+registered flush tests of the write-back entry, because each task keeps
+only the unit checker's properties that it lists. It runs in simulation,
+and a wrong flush test would also break the forwarding and sequential
+properties that the proofs keep.
 
 SYN proxy
 ---------
@@ -135,126 +138,93 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
-``make syn-ftab`` misses 450 MHz by 113.5 ps over 86 endpoints on this
-revision. The last fix of the flow table's check stage, after which the
-prediction of a translated limit also needs the candidate entry live for
-the operation one ahead, put that term on paths that already ran close
-to the clock. On the revision before the fix every
-synthesis target met: ``make synth`` with +33.1 ps, ``make syn-ftab``
-with +89.9 ps and the other units with +222.5 ps or more. A repair that
-takes every stage's flush test of the write-back entry from a register
-met with +13.7 ps in a trial, but it has not run the proofs and is not
-in this revision. ``make synth`` has not been run with the fix.
+``make synth`` misses 450 MHz by 20.4 ps over 2 endpoints on this
+revision (-32.8 ps in all), in the TCP option walk of the port 1 parser,
+from ``o1_pairs_reg`` into ``o2_start_reg``. Stage O1 of
+``rtl/ard_parse_opt.v`` chains three merges whose selects each take the
+exit of the one before (segments of four, of eight and the walk over the
+first sixteen bytes), and in this run synthesis left the select nets of
+the port 1 copy with fan-outs of 29, 15 and 16 unbuffered. The same path
+of port 0 meets with +166 ps in the same run, ``make syn-parse`` meets
+with +222.5 ps, and the parser's RTL is the same as in the earlier run of
+``make synth`` that met with +33.1 ps, so this stage is the parser's
+least margin in the whole design rather than a new fault. A retiming
+that moves the merge of segments of four ahead of the O1 register, with
+the same latency and outputs, passes ``test-parse`` and
+``test-parse_4state`` and gives ``make syn-parse`` +280.1 ps, but it is
+not in this revision, because the layout and its equivalence below ran
+on this revision's RTL. It lands with the parser's next change, which
+needs a whole-design synthesis anyway. Every other synthesis target
+meets on this revision: ``make syn-ftab`` with +13.7 ps (the update loop
+with +19.4 ps), and the flow table with +137.6 ps in the whole design.
 
-The layout at reduced size and the equivalence of its netlists are
-missed as well, as described in the two sections below.
+CI runs longer than its target, as described under CI time below.
 
 Layout at reduced size
 ----------------------
 
 ``make pnr`` lays out ``ard_top`` with the reduced table sizes of
-``REDUCED_PARAMS`` in the Makefile. With the SYN proxy its netlist holds
-819,658 cells, of which 236,213 are registers, and 342 RAM macros, far
-above the 40,000 cells aimed at for the reduced build. Most
-registers sit in the parsers, the hash, the cookie unit, the flow-table
-pipeline and the label lines, whose widths do not depend on the table
-sizes, so no choice of sizes brings the whole top below that figure. The
-whole top is laid out rather than each unit alone, because the hold
-misses of the earlier layouts were at the ports of the top. Synthesis
-and layout keep the twelve unit instances as modules with the ports of
-their text, so that the routed netlist can be proved equal to its RTL
-unit by unit.
+``REDUCED_PARAMS`` in the Makefile. Its netlist holds 828,543 cells, of
+which 236,208 are registers, and 342 RAM macros, far above the 40,000
+cells aimed at for the reduced build. Most registers sit in the parsers,
+the hash, the cookie unit, the flow-table pipeline and the label lines,
+whose widths do not depend on the table sizes, so no choice of sizes
+brings the whole top below that figure. The whole top is laid out rather
+than each unit alone, because the hold misses of earlier layouts were at
+the ports of the top. Synthesis and layout keep the twelve unit instances
+as modules with the ports of their text, so that the routed netlist can
+be proved equal to its RTL unit by unit.
 
-The layout target is still missed. Its best figures come from the first
-layout with the SYN proxy, on an older revision, which routed every net
-with no router DRC violation and met setup and hold at both corners, but
-failed ``make pnr-report`` on 23 nets with no driver (see the hook
-below), so its top could not be proved equal to its RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - WC
-     - BC
-   * - Worst setup slack (ps)
-     - +4.8
-     - +533.2
-   * - Worst hold slack (ps)
-     - +27.0
-     - +6.3
-
-That layout held 1,098,459 standard cells and 342 macros, 267,993 um2
-of cells in a core of 611,061 um2 (43.9 % utilization). Its stages took
-110 minutes on three cores, with a peak of 16.6 GB in detailed routing.
-The layout of the current revision (the layout's revision below) was
-started with ``PNR_CORES=4`` on a machine that other builds and a CI
-run shared, and it was stopped in global placement, so ``make
-pnr-report`` and ``make pnr-equiv`` on a routed netlist of this revision
-have no figures. The estimate of its synthesis misses the clock by 88 ps.
-In the earlier layout the repairs of the clock-tree step closed such a
-miss (136.5 ps).
-
-Hold is closed by two settings of ``pnr/config.mk`` and one hook: a
-margin of 15 ps in the hold repairs of the clock-tree and global-routing
-steps (``HOLD_SLACK_MARGIN``), and a hold repair on the extracted wires
-after detailed routing. Port delays per corner are not used, so the
-virtual clock of the port delays takes one latency for both corners and
-hold repair pads the port paths by the difference of the two trees.
+On this revision the layout meets every check that the requirements set
+(figures in the README), and it took about two hours on three cores with
+a peak of 14.6 GB in detailed routing. Hold is closed by two settings of
+``pnr/config.mk`` and one hook: a margin of 15 ps in the hold repairs of
+the clock-tree and global-routing steps (``HOLD_SLACK_MARGIN``), and a
+hold repair on the extracted wires after detailed routing, which took
+the worst hold slack from -62.3 ps on 97 endpoints to +10.7 ps. Port
+delays per corner are not used, so the virtual clock of the port delays
+takes one latency for both corners and hold repair pads the port paths
+by the difference of the two trees.
 
 The hook of the floorplan step keeps two kinds of unit pins connected
-through the timing repairs:
-
-* The driver of every unit output that nothing reads is marked, because
-  the removal of dead logic would otherwise leave such a port without a
-  driver.
-* Every net that reaches a unit input that nothing inside the unit reads
-  is marked, so that no repair buffers it. A repair that buffered such a
-  net moved its driver and its other loads to a new net and left the old
-  one on the unread pin with no driver. In the first layout with the
-  proxy that left 23 nets of ``tbl_wdata`` between ``u_ctl``,
-  ``u_label`` and ``u_rfc`` without a driver.
-
-On the layout's revision the hook marked the drivers of 372 unread
-output bits, and 2,104 nets that reach 3,407 unread input bits, none of
-them with more than 11 loads. Most of the unread input bits are the
-1,136 bits of ``tbl_wdata`` above the 16 that ``u_rfc`` reads and the
-bits of the operation bus that each unit leaves. A marked net gets no
+through the timing repairs. The driver of every unit output that nothing
+reads is marked, because the removal of dead logic would otherwise leave
+such a port without a driver, and every net that reaches a unit input
+that nothing inside the unit reads is marked, so that no repair buffers
+it and leaves the old net on the unread pin with no driver. On this
+revision the hook marked the drivers of 372 unread output bits, and
+2,104 nets that reach 3,407 unread input bits. Most of those input bits
+are the 1,136 bits of ``tbl_wdata`` above the 16 that ``u_rfc`` reads and
+the bits of the operation bus that each unit leaves. A marked net gets no
 buffers, so hold repair cannot pad a path that runs through it alone.
 Giving ``u_rfc`` and ``u_label`` only the ``tbl_wdata`` bits that they
-read would remove 1,148 of those pins. That change passes ``make lint
-elab``, ``test-rfc``, ``test-label`` and ``test-tb_smoke``, but it is
-not in the layout's revision, because ``test-tb_rules`` and
-``test-tb_capacity`` had not finished on it in time.
+read would remove 1,148 of those pins, but that change has not run its
+top-level tests and is not in this revision.
 
 ``make pnr-report`` checks every connection of the routed netlist with
-the lint of the synthesis tool, and ``make pnr-netlist-check`` runs the
-same check on any netlist. The first run reads the whole netlist with
+the synthesis tool's own commands, and ``make pnr-netlist-check`` runs
+the same check on any netlist. One lint run reads the whole netlist with
 models of the library cells and fails on a net with no driver, an open
-cell input or a pin of another width than its port. The second takes
-every unit as a black box and fails on a net with no driver at a unit
-pin, also one that the unit does not read. The synthesized netlist of
-the layout's revision passes both runs, and a copy in which bit 0 of
-``hash_salt0`` at ``u_hash`` is cut from its driver fails both. The
-netlist written after the floorplan step of a trial layout, with the
-hook in place, passes both as well.
-
-The check misses two kinds of open pin, which planted copies of small
-netlists showed. A RAM macro input that is left open or dropped from its
-instance passes both runs, because the macros are read as empty boxes,
-and a unit input that the unit never reads passes when it is left open
-rather than cut from its driver. The check that this one replaced caught
-both.
+cell input or a pin of another width than its port. A second takes every
+unit as a black box and fails on a net with no driver at a unit pin. A
+third links the netlist with the cells and macros as boxes of their
+libraries and fails on any input pin with no net, which finds an open
+RAM macro input and an open unit input that the unit never reads. ``make
+pnr-netlist-check-planted`` runs the check on three copies of the
+synthesized netlist with deliberate test faults (a cut ``hash_salt0`` bit,
+an open macro input, an open unread unit input), each of which fails it,
+and on the unchanged netlist, which passes. On the routed netlist the
+whole-netlist lint run reaches the work limit of its search for races
+between clocks, and the check keeps that as a warning, so races at
+clocks are not checked there. Its checks of drivers, loops and widths
+run in full.
 
 ``make pnr-sim-smoke`` runs the smoke test and then a salted phase: both
 hash salts are set to all ones and 200 SYNs are sent under an overlay
 create rule, with the model built for the reduced flow table. On the
-synthesized netlist of the layout's revision it passes with 0 errors at
-cycle 2,171, and ``make pnr-sim-reset`` passes too (every control output
-known for 200 cycles after reset). Neither has run on its routed
-netlist yet. With one ``hash_salt0`` bit of ``u_hash`` left without a
-driver in the synthesized netlist of an earlier revision, the salted
-phase failed with unknown control outputs and missing beats.
+routed netlist of this revision it passes with 0 errors at cycle 2,171,
+and ``make pnr-sim-reset`` passes too (every control output known for
+200 cycles after reset).
 
 Equivalence at reduced size
 ---------------------------
@@ -264,79 +234,16 @@ the twelve unit instances against its own RTL at the reduced sizes that
 the top hands it, then the top with every unit as a black box in both
 designs. ``make pnr-equiv-synth`` runs the same jobs on the netlist of
 synthesis with the units kept. Each job has two threads, 8 GB and one
-hour.
-
-On the synthesized netlist of the layout's revision every job passes
-(``make pnr-equiv`` with ``PNR_EQ_NETLIST``, run in parts side by side
-with ``PNR_EQ_ONLY``, on a loaded machine). The first runs of
-``u_verdict`` and ``u_ftab`` were killed by the kernel when the machine
-ran out of memory, and the figures below are from their second runs.
-The routed netlist has not been proved yet, because its layout has not
-finished.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Job
-     - Time (s)
-     - Peak memory (MB)
-   * - ``u_verdict``
-     - 1,668
-     - 2,545
-   * - ``u_parse0``
-     - 1,000
-     - 557
-   * - ``u_parse1``
-     - 827
-     - 559
-   * - ``u_ftab``
-     - 470
-     - 1,454
-   * - ``u_label``
-     - 294
-     - 755
-   * - ``u_slot``
-     - 141
-     - 371
-   * - ``u_ctl``
-     - 134
-     - 457
-   * - ``u_cookie``
-     - 77
-     - 557
-   * - ``u_ovl``
-     - 76
-     - 365
-   * - ``u_hash``
-     - 72
-     - 442
-   * - ``u_rfc``
-     - 53
-     - 243
-   * - top, units as boxes
-     - 8
-     - 153
-   * - ``u_age``
-     - 3
-     - 139
-
-``u_verdict`` is the longest job, because synthesis builds the count of
-the set bits of a beat's ``tkeep`` (``a_count_reg``) as an adder tree in
-its own order, which the checker has to find without hints. On the
-synthesized netlist of the revision before the layout's it passed in
-1,227 s, and on an earlier revision it found no answer within 30
-minutes, so the budget of every job is an hour. A form of the RTL that
-counts each group of 16 bits in the read stage and adds the four groups
-in the next was tried on a copy, and it had found no answer after
-1,260 s when it was stopped, so the RTL keeps its one count. Given to a
-trial of this job as hints, the synthesis stages were not read, because
-they are written for the whole top and its ports.
+hour. On the routed netlist of this revision every job passes, run in
+two streams side by side (``PNR_EQ_ONLY``), the longest ``u_ftab`` in
+509 s. ``make pnr-equiv-synth`` passed on the revision before the flow
+table's flush-test repair and has not run on this one.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the
 synthesis stages as hints, a run on the flat synthesized netlist used
 its 30-minute budget and 5.9 GB, and a run on the flat routed netlist of
-release 1.0 its one-hour budget and 7.1 GB (exit 2 both times).
+release 1.0 its one-hour budget and 7.1 GB.
 
 Note that the references of ``ard_label``, ``ard_age``, ``ard_ctl`` and
 ``ard_verdict`` hold unknown values (a read past the end of the
@@ -377,14 +284,13 @@ Runs outside CI
    checked in CI by ``make test-model_placement`` only.
 
 Synthesis margins
-   On the revision before the check-stage fix, ``make synth`` met the
-   2,222 ps clock with +33.1 ps on the flow table's update loop into its
-   response registers. The margin of the whole design has moved by up to
-   about 100 ps with changes of the RTL elsewhere. Synthesis builds the
-   whole design 100 ps inside the clock and reports the slack against the
-   constraints, because it trades spare time for area until its own
-   estimate is just met and leaves some fan-out trees to layout, which
-   its reports time up to about 120 ps later.
+   The margin of the whole design has moved by up to about 100 ps with
+   changes of the RTL elsewhere, and the worst path moves between the
+   flow table's update loop and the parsers' option walk. Synthesis
+   builds the whole design 100 ps inside the clock and reports the slack
+   against the constraints, because it trades spare time for area until
+   its own estimate is just met and leaves some fan-out trees to layout,
+   which its reports time up to about 120 ps later.
 
 Update loop after the select
    In ``rtl/ard_ftab_upd.v`` an exclusive-or and an and gate follow the
@@ -393,6 +299,30 @@ Update loop after the select
    the value, so only timing is at stake, and the unit meets its clock.
    ``scanned_bits`` in ``rtl/ard_ftab_precheck.v`` is 3 bits wide, which
    holds only while the policy generation ``ARD_GEN_W`` is 2 bits.
+
+Flush tests of the write-back entry
+   The four registered flush tests of the write-back entry
+   (``wb_flushed``) are checked for their values by ``a_flushed_behind``,
+   not for the stage that reads each, so a stage wired to the wrong bit is
+   caught only by the comparison with the model. The ``flush_near``
+   sequence of ``test-ftab-unit`` answers a flow one to four slots behind
+   a write of its entry, on both sides of a flush of its rule, and it
+   fails with either of two such faults planted in copies. The names
+   ``next_rule_*`` of ``rtl/ard_ftab_upd.v`` and the count of four
+   operations behind (a bare 4 in five files) still read as the earlier
+   one-behind form, the port list of ``u_upd`` in ``rtl/ard_ftab.v`` lost
+   its alignment to a concatenation of five lines, and a comment of
+   ``rtl/ard_ftab_store.v`` still speaks of a copy of the written way. None
+   of these changes the function, and they wait for the next change of the
+   flow table, so that the synthesis and layout figures of this revision
+   stand.
+
+Check-stage ports
+   The split of the flow table passes about 40 results of its check stage
+   (``ard_ftab_precheck``) through ``rtl/ard_ftab_fwd.v`` to
+   ``rtl/ard_ftab.v`` as separate ports, where one bus of the check
+   results would serve. It changes no function and waits for the next
+   change of the flow table.
 
 Mutant baselines
    A mutant row's baseline is the result of its test in the same

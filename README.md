@@ -12,10 +12,10 @@ specified in [doc/interface.rst](doc/interface.rst), and software uses
 the register header [include/ard_regs.h](include/ard_regs.h).
 
 This revision is release 1.0 (see `VERSION`) with the SYN proxy added.
-The whole design and each unit met 450 MHz in synthesis on the revision
-before the last fix of the flow table's check stage, and the flow table
-alone misses by 113.5 ps with that fix. The layout at reduced size has
-not been completed with the SYN proxy.
+Every unit meets 450 MHz alone in synthesis, and the whole design misses
+by 20.4 ps in the TCP option walk of one parser. The layout at reduced
+size meets every check at both corners, and its routed netlist is proved
+equal to its RTL unit by unit.
 [doc/known_issues.rst](doc/known_issues.rst) lists these and every other
 open item.
 
@@ -110,18 +110,18 @@ sequence.
 | `test-tb_proxy_mix` | proxied and ordinary connections at random on both ports, every frame equal to the model's | met at seeds 1 to 3: at seed 1, 57,866 frames, 515 proxied and 513 direct connections and 5,043 generated frames |
 | `test-tb_proxy_mix_race` | a cookie ACK and the server's SYN+ACK in the next slot | met: the window update carries the cookie + 1 |
 | `tb-proxy-mix-full` (outside CI) | same as `test-tb_proxy_mix`, 1,000 clients over 4,000,000 cycles | met: 743,163 frames, 7,696 proxied and 10,092 direct connections, every frame, verdict and statistic equal to the model's |
-| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met on the revision before the check-stage fix: worst setup slack +33.1 ps (the flow table's update loop into its response registers), no failing endpoint, 1,770,241 cells and 3,640 RAM macros in 2.65 mm2. Not run with the fix |
-| `syn-ftab` (outside CI) | flow table alone at 450 MHz | not met: -113.5 ps over 86 endpoints with the check-stage fix; +89.9 ps and no failing endpoint on the revision before it |
-| `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met on the revision before the check-stage fix, which none of them holds: +222.5, +401.9, +231.0, +389.5 and +518.8 ps |
-| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met: the layout with the SYN proxy has not been completed on this revision (see the known issues) |
-| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not run: no routed netlist of this revision |
-| `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_verdict` in 1,668 s |
-| `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the synthesized netlist: the salted smoke test with 0 errors, every control output known for 200 cycles after reset. Not run on a routed netlist of this revision |
+| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met: worst setup slack -20.4 ps over 2 endpoints, the TCP option walk of the port 1 parser (`o1_pairs_reg` into `o2_start_reg`; the same path of port 0 meets with +166 ps), 1,770,191 cells and 3,640 RAM macros in 2.65 mm2. The flow table meets with +137.6 ps in the same run |
+| `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +13.7 ps, no failing endpoint, 566,574 cells. The update loop itself has +19.4 ps |
+| `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +222.5, +401.9, +231.0, +389.5 and +518.8 ps, no failing endpoint |
+| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met: every net routed, 0 router DRC violations, worst setup +57.4 ps and hold +13.4 ps at WC, +575.8 ps and +10.6 ps at BC, 1,091,783 cells and 342 RAM macros at 43.3 % of a 617,155 um2 core, connection check passed |
+| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_ftab` in 509 s |
+| `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met on the revision before the flow table's flush-test repair: every unit and the top with the units as boxes. Not run on this revision, whose routed netlist `pnr-equiv` proves |
+| `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the routed netlist: the salted smoke test with 0 errors at cycle 2,171, every control output known for 200 cycles after reset |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met: 99.0 % of lines (780 of 788), 99.5 % of branches (1,045 of 1,050), 146 of 146 cover points |
-| `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch, generated frames and translation | 13 proofs and 2 cover runs: delay line, verdict ring, label and RFC epoch, flow-table epoch, both FIFOs, output merge (`vmerge`) and translation (`vxlate`) unbounded, and on a 2-bucket, 2-way flow table forwarding bounded at depth 14, uniqueness at 18, the sequential reference at 17, with the SYN proxy at 16 (`ftab_proxy_p2`) and with action codes 5 to 7 at 15 (`ftab_codes`). Each passed on this revision or, for the proofs that hold no proxied entry, on the one before the check-stage fix; `ftab_keep` in 1,535 s |
-| `formal-deep` (outside CI) | the same at greater depth | `ftab_forward7` (depth 17) and `ftab_seq7` (depth 20) passed in 1,139 s and 964 s. Not met: `ftab_forward_deep` (depth 15), `ftab_seq_proxy` (19) and `ftab_forward_proxy` at depth 14 ran past their 40-minute limits after steps 0 to 13, 0 to 15 and 0 to 12 had passed; `ftab_forward_proxy` found a fault of the check stage, which is fixed and replayed by `test-ftab-quick`. `ftab_reach_proxy` has no result on this revision |
-| `.ci/run` | CI in about half an hour | not shown: one run on a clean clone, on a machine shared with a layout, synthesis and proofs, took 55 minutes for its build step and had not ended 35 minutes into its second step, with every result up to then passed |
+| `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch, generated frames and translation | 13 proofs and 2 cover runs: delay line, verdict ring, label and RFC epoch, flow-table epoch, both FIFOs, output merge (`vmerge`) and translation (`vxlate`) unbounded, and on a 2-bucket, 2-way flow table forwarding bounded at depth 14, uniqueness at 18, the sequential reference at 17, with the SYN proxy at 16 (`ftab_proxy_p2`) and with action codes 5 to 7 at 15 (`ftab_codes`). The flow-table proofs passed on this revision, `ftab_forward` in 3,134 s at a load of up to 51 and `ftab_keep` in 569 s at a load of 6 to 9 FORMAL_CI |
+| `formal-deep` (outside CI) | the same at greater depth | met on this revision: `ftab_forward_deep` (depth 15) in 1,523 s, `ftab_forward7` (17) in 525 s, `ftab_seq7` (20) in 442 s, `ftab_seq_proxy` (19) in 2,446 s, `ftab_forward_proxy` (14) in 804 s, and the covers of `ftab_reach_proxy` reached by step 17 |
+| `.ci/run` | CI in about half an hour (under 35 minutes on a clean clone on an idle 8-core machine) | not met: CI's own run passed in 3,553 s on the revision before the present schedule. The present schedule is estimated at about 3,130 s from measured job times, bound by about 27,100 s of processor time (see the known issues) |
 | `mutants` | every row killed, at most two waived | 46 rows: 44 killed by the tests they name and 2 waived (m17 and m47). The 13 rows of the flow table and the state function ran on this revision, the others on the revision before the flow-table split, whose units they share |
 
 The reduced sizes of `make pnr` are a flow table of 32 buckets by 2 ways,
@@ -129,9 +129,9 @@ label levels 3 and 4 of 16 nodes, RFC tables of 16 entries, 16 overlay
 rules and 64 rule counters (`REDUCED_PARAMS` in the Makefile). Synthesis
 and layout keep the twelve unit instances as modules, so that the routed
 netlist can be proved equal to its RTL unit by unit. The reduced top
-still holds about 794,000 cells, because the widths of the parsers, the
-hash, the cookie unit, the flow-table pipeline and the label lines do not
-depend on the table sizes.
+still holds about 829,000 cells in synthesis, because the widths of the
+parsers, the hash, the cookie unit, the flow-table pipeline and the label
+lines do not depend on the table sizes.
 
 ## Build and test
 
@@ -158,8 +158,8 @@ builds.
 `.ci/run` installs what the checks need and runs the same checks in two
 steps. `make COVERAGE=1 BUILD_JOBS=N ci-prepare` first builds the
 top-level testbench, the reference model and the test inputs with all N
-cores. `make COVERAGE=1 BUILD_JOBS=1 ci-first lint elab test coverage
-formal mutants` then builds each simulator with one job, so that every
+cores, and runs `make lint` and `make elab` beside them. `make
+COVERAGE=1 BUILD_JOBS=1 ci-first test coverage formal mutants` then builds each simulator with one job, so that every
 job takes one core, and starts the jobs of `CI_FIRST` ahead of the rest,
 longest first. Where ccache is installed, the simulator builds go through
 it (`OBJCACHE`), so that the simulator runtime, which every build
