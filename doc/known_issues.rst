@@ -235,8 +235,8 @@ the top hands it, then the top with every unit as a black box in both
 designs. ``make pnr-equiv-synth`` runs the same jobs on the netlist of
 synthesis with the units kept. Each job has two threads, 8 GB and one
 hour. On the routed netlist of this revision every job passes, run in
-two streams side by side (``PNR_EQ_ONLY``), the longest ``u_ftab`` in
-509 s. ``make pnr-equiv-synth`` passed on the revision before the flow
+two streams side by side (``PNR_EQ_ONLY``), the longest ``u_verdict`` in
+822 s. ``make pnr-equiv-synth`` passed on the revision before the flow
 table's flush-test repair and has not run on this one.
 
 The whole top is not proved flat, because the equivalence checker gave

@@ -114,7 +114,7 @@ sequence.
 | `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +13.7 ps, no failing endpoint, 566,574 cells. The update loop itself has +19.4 ps |
 | `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +222.5, +401.9, +231.0, +389.5 and +518.8 ps, no failing endpoint |
 | `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met: every net routed, 0 router DRC violations, worst setup +57.4 ps and hold +13.4 ps at WC, +575.8 ps and +10.6 ps at BC, 1,091,783 cells and 342 RAM macros at 43.3 % of a 617,155 um2 core, connection check passed |
-| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_ftab` in 509 s |
+| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_verdict` in 822 s |
 | `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met on the revision before the flow table's flush-test repair: every unit and the top with the units as boxes. Not run on this revision, whose routed netlist `pnr-equiv` proves |
 | `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the routed netlist: the salted smoke test with 0 errors at cycle 2,171, every control output known for 200 cycles after reset |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
