@@ -345,8 +345,9 @@ CI time
    The requirements aim CI at half an hour, and the target is a run of
    ``.ci/run`` under 35 minutes on a clean clone on an idle 8-core
    machine. CI's own run of the revision before the present schedule
-   passed in 3,553 s. The present schedule has not been measured as a
-   whole, because a timing needs an idle machine.
+   passed in 3,553 s. The present schedule has not been measured on an
+   idle machine. A run on a clean clone of this revision passed in 74
+   minutes on a machine shared with a layout and its equivalence jobs.
 
    The jobs below take the most processor time. Their wall-clock times
    were taken on the shared machine, whose load stretches them by up to
