@@ -959,6 +959,19 @@ typedef struct flush_policy {
     unsigned action[11];
 } flush_policy;
 
+/* Eleven sources 10.0.0.1 to 20.0.0.1, each under a create rule */
+static void flush_policy_init(flush_policy *p)
+{
+    unsigned i;
+
+    memset(p, 0, sizeof(*p));
+    for (i = 0; i < 11; i++) {
+        p->src[i][0] = (uint8_t)(10 + i);
+        p->src[i][3] = 1;
+        p->action[i] = ARD_ACT_CREATE;
+    }
+}
+
 static void flush_rules(ftab_gen *g, const flush_policy *p)
 {
     ard_rule rule;
@@ -990,12 +1003,7 @@ static void seq_flush(ftab_gen *g)
     unsigned round;
 
     /* Sources: 0 A, 1 B, 2 C (overlay), 3..10 R0..R7 */
-    memset(&policy, 0, sizeof(policy));
-    for (i = 0; i < 11; i++) {
-        policy.src[i][0] = (uint8_t)(10 + i);
-        policy.src[i][3] = 1;
-        policy.action[i] = ARD_ACT_CREATE;
-    }
+    flush_policy_init(&policy);
     for (i = 0; i < 5; i++)
         a[i] = flow_from(g, 0, i & 1 ? ARD_PROTO_UDP : ARD_PROTO_TCP,
                          policy.src[0]);
@@ -1136,12 +1144,7 @@ static void seq_flush_near(ftab_gen *g)
     unsigned i;
     unsigned round;
 
-    memset(&policy, 0, sizeof(policy));
-    for (i = 0; i < 11; i++) {
-        policy.src[i][0] = (uint8_t)(10 + i);
-        policy.src[i][3] = 1;
-        policy.action[i] = ARD_ACT_CREATE;
-    }
+    flush_policy_init(&policy);
     for (round = 0; round < 4; round++)
         for (i = 0; i < 2; i++)
             flows[round][i] = flow_from(g, 0, ARD_PROTO_TCP, policy.src[0]);
