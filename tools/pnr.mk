@@ -125,7 +125,7 @@ PNR_PLANTS = salt_cut:planted_cut.is.used.but.has.no.driver \
 pnr-netlist-check-planted:
 	@test -f $(PNR_NETLIST) || { echo "pnr-netlist-check-planted: missing netlist $(PNR_NETLIST)"; exit 1; }
 	@echo "pnr-netlist-check-planted: deliberate test faults in copies of $(PNR_NETLIST)"
-	@rm -rf $(PNR_PLANT_DIR) && bash pnr/plant_faults.sh $(PNR_NETLIST) $(PNR_PLANT_DIR)
+	@rm -rf $(PNR_PLANT_DIR) && bash $(PNR_ROOT)/pnr/plant_faults.sh $(PNR_NETLIST) $(PNR_PLANT_DIR)
 	@status=0; \
 	for plant in $(PNR_PLANTS); do \
 	  name=$${plant%%:*}; expected=$${plant#*:}; \
