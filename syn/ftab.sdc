@@ -1,7 +1,9 @@
 # Flow table unit constraints, 450 MHz, times in picoseconds
 
-create_clock -name aclk -period 2220 [get_ports aclk]
-set_clock_uncertainty 50 [get_clocks aclk]
+# Clock
+create_clock -name aclk -period 2222 [get_ports aclk]
+set_clock_uncertainty -setup 60 [get_clocks aclk]
+set_clock_uncertainty -hold 20 [get_clocks aclk]
 
 # The neighbours drive and take these ports from registers
 set data_inputs [delete_from_list [all_inputs] [get_ports {aclk aresetn}]]
