@@ -2,7 +2,19 @@
 
 `include "ard_defs.vh"
 
-module ard_ctl (
+module ard_ctl #(
+    // Table and counter sizes of this build, full by default
+    parameter LBL_L1_DEPTH    = `ARD_LBL_L1_NODES,
+    parameter LBL_L2_DEPTH    = `ARD_LBL_L2_NODES,
+    parameter LBL_L3_DEPTH    = `ARD_LBL_L3_NODES,
+    parameter LBL_L4_DEPTH    = `ARD_LBL_L4_NODES,
+    parameter RFC_PORT_DEPTH  = `ARD_PH0_PORT_DEPTH,
+    parameter RFC_PROTO_DEPTH = `ARD_PH0_PROTO_DEPTH,
+    parameter RFC_T1_DEPTH    = `ARD_T1_DEPTH,
+    parameter RFC_T2_DEPTH    = `ARD_T2_DEPTH,
+    parameter RFC_T3_DEPTH    = `ARD_T3_DEPTH,
+    parameter CNT_RULES       = `ARD_NUM_RULES
+) (
     input wire aclk,
     input wire aresetn,
 
@@ -106,6 +118,9 @@ module ard_ctl (
     input wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_ftab,
     input wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_verdict
 );
+  // Rule ids with counters
+  localparam [`ARD_RULE_W-1:0] CNT_COUNT = CNT_RULES[`ARD_RULE_W-1:0];
+
   // Word addresses (byte offset / 4)
   localparam [9:0] WORD_ID = 10'h000;
   localparam [9:0] WORD_VERSION = 10'h001;
@@ -346,7 +361,7 @@ module ard_ctl (
   assign cmd_wr_en = wr_legal && (wr_class == CLASS_CMD || wr_class == CLASS_CMD_WO);
 
   assign timeout_fits = wr_data >= TIMEOUT_MIN && wr_data <= TIMEOUT_MAX;
-  assign cnt_rule_fits = wr_data[`ARD_RULE_W-1:0] < `ARD_NUM_RULES;
+  assign cnt_rule_fits = wr_data[`ARD_RULE_W-1:0] < CNT_COUNT;
 
   always @(*) begin
     wr_done  = 1'b0;
@@ -398,7 +413,17 @@ module ard_ctl (
   assign rd_error = rd_addr[1:0] != 2'b00 || rd_class == CLASS_NONE;
 
   // Table window
-  ard_ctl_tbl u_tbl (
+  ard_ctl_tbl #(
+      .LBL_L1_DEPTH   (LBL_L1_DEPTH),
+      .LBL_L2_DEPTH   (LBL_L2_DEPTH),
+      .LBL_L3_DEPTH   (LBL_L3_DEPTH),
+      .LBL_L4_DEPTH   (LBL_L4_DEPTH),
+      .RFC_PORT_DEPTH (RFC_PORT_DEPTH),
+      .RFC_PROTO_DEPTH(RFC_PROTO_DEPTH),
+      .RFC_T1_DEPTH   (RFC_T1_DEPTH),
+      .RFC_T2_DEPTH   (RFC_T2_DEPTH),
+      .RFC_T3_DEPTH   (RFC_T3_DEPTH)
+  ) u_tbl (
       .aclk          (aclk),
       .aresetn       (aresetn),
       .wr_en         (tbl_wr_en),
@@ -424,7 +449,9 @@ module ard_ctl (
   );
 
   // Commands, completions and commit
-  ard_ctl_cmd u_cmd (
+  ard_ctl_cmd #(
+      .CNT_RULES(CNT_RULES)
+  ) u_cmd (
       .aclk          (aclk),
       .aresetn       (aresetn),
       .wr_en         (cmd_wr_en),

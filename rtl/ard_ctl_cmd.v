@@ -2,7 +2,10 @@
 
 `include "ard_defs.vh"
 
-module ard_ctl_cmd (
+module ard_ctl_cmd #(
+    // Rule ids with counters in this build
+    parameter CNT_RULES = `ARD_NUM_RULES
+) (
     input wire aclk,
     input wire aresetn,
 
@@ -55,6 +58,9 @@ module ard_ctl_cmd (
     output reg cpl_failed,
     output reg commit_done
 );
+
+  // Rule ids with counters
+  localparam [`ARD_RULE_W-1:0] CNT_COUNT = CNT_RULES[`ARD_RULE_W-1:0];
 
   // Word addresses (byte offset / 4)
   localparam [9:0] WORD_CMD_DATA = 10'h0c0;
@@ -185,6 +191,7 @@ module ard_ctl_cmd (
   wire                      timeout_fits;
   wire                      insert_ok;
   wire                      rule_ok;
+  wire                      cnt_rule_ok;
   wire                      active_gen_plus;
   wire [    `ARD_GEN_W-1:0] active_gen;
   wire                      commit_push;
@@ -294,6 +301,7 @@ module ard_ctl_cmd (
   assign timeout_fits = cur_timeout >= TIMEOUT_MIN && cur_timeout <= TIMEOUT_MAX;
   assign insert_ok = state_fits && timeout_fits;
   assign rule_ok = cur_rule < `ARD_NUM_RULES;
+  assign cnt_rule_ok = cur_rule < CNT_COUNT;
 
   // Build the flow command from the running entry
   assign hcmd_key = {
@@ -398,7 +406,7 @@ module ard_ctl_cmd (
               end
             end
             `ARD_CMD_CNT_CLEAR: begin
-              if (rule_ok || cur_all) begin
+              if (cnt_rule_ok || cur_all) begin
                 cnt_clr_req <= 1'b1;
                 state_reg   <= ST_CLEAR;
               end else begin

@@ -2,7 +2,18 @@
 
 `include "ard_defs.vh"
 
-module ard_ctl_tbl (
+module ard_ctl_tbl #(
+    // Entries per table in this build
+    parameter LBL_L1_DEPTH    = `ARD_LBL_L1_NODES,
+    parameter LBL_L2_DEPTH    = `ARD_LBL_L2_NODES,
+    parameter LBL_L3_DEPTH    = `ARD_LBL_L3_NODES,
+    parameter LBL_L4_DEPTH    = `ARD_LBL_L4_NODES,
+    parameter RFC_PORT_DEPTH  = `ARD_PH0_PORT_DEPTH,
+    parameter RFC_PROTO_DEPTH = `ARD_PH0_PROTO_DEPTH,
+    parameter RFC_T1_DEPTH    = `ARD_T1_DEPTH,
+    parameter RFC_T2_DEPTH    = `ARD_T2_DEPTH,
+    parameter RFC_T3_DEPTH    = `ARD_T3_DEPTH
+) (
     input wire aclk,
     input wire aresetn,
 
@@ -50,6 +61,18 @@ module ard_ctl_tbl (
   localparam [31:0] CMD_READ = 32'd2;
   localparam [`ARD_TBL_W-1:0] LAST_TABLE = `ARD_T_BANKREG;
 
+  // Table depths as range values
+  localparam [RANGE_W-1:0] DEPTH_L1 = LBL_L1_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_L2 = LBL_L2_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_L3 = LBL_L3_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_L4 = LBL_L4_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_PORT = RFC_PORT_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_PROTO = RFC_PROTO_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_T1 = RFC_T1_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_T2 = RFC_T2_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_T3 = RFC_T3_DEPTH[RANGE_W-1:0];
+  localparam [RANGE_W-1:0] DEPTH_BANKREG = 4;
+
   // Window registers
   reg  [     `ARD_TBL_W-1:0] sel_table_reg;
   reg                        sel_bank_reg;
@@ -80,16 +103,16 @@ module ard_ctl_tbl (
   // Entries per table
   always @(*) begin
     case (sel_table_reg)
-      `ARD_T_LBL_SRC1, `ARD_T_LBL_DST1: table_depth = `ARD_LBL_L1_NODES;
-      `ARD_T_LBL_SRC2, `ARD_T_LBL_DST2: table_depth = `ARD_LBL_L2_NODES;
-      `ARD_T_LBL_SRC3, `ARD_T_LBL_DST3: table_depth = `ARD_LBL_L3_NODES;
-      `ARD_T_LBL_SRC4, `ARD_T_LBL_DST4: table_depth = `ARD_LBL_L4_NODES;
-      `ARD_T_PH0_SPORT, `ARD_T_PH0_DPORT: table_depth = `ARD_PH0_PORT_DEPTH;
-      `ARD_T_PH0_PROTO: table_depth = `ARD_PH0_PROTO_DEPTH;
-      `ARD_T_PH1: table_depth = `ARD_T1_DEPTH;
-      `ARD_T_PH2: table_depth = `ARD_T2_DEPTH;
-      `ARD_T_PH3: table_depth = `ARD_T3_DEPTH;
-      `ARD_T_BANKREG: table_depth = 4;
+      `ARD_T_LBL_SRC1, `ARD_T_LBL_DST1: table_depth = DEPTH_L1;
+      `ARD_T_LBL_SRC2, `ARD_T_LBL_DST2: table_depth = DEPTH_L2;
+      `ARD_T_LBL_SRC3, `ARD_T_LBL_DST3: table_depth = DEPTH_L3;
+      `ARD_T_LBL_SRC4, `ARD_T_LBL_DST4: table_depth = DEPTH_L4;
+      `ARD_T_PH0_SPORT, `ARD_T_PH0_DPORT: table_depth = DEPTH_PORT;
+      `ARD_T_PH0_PROTO: table_depth = DEPTH_PROTO;
+      `ARD_T_PH1: table_depth = DEPTH_T1;
+      `ARD_T_PH2: table_depth = DEPTH_T2;
+      `ARD_T_PH3: table_depth = DEPTH_T3;
+      `ARD_T_BANKREG: table_depth = DEPTH_BANKREG;
       default: table_depth = {RANGE_W{1'b0}};
     endcase
   end

@@ -509,7 +509,18 @@ module ard_top #(
   );
 
   // Registers, windows, commands and interrupts
-  ard_ctl u_ctl (
+  ard_ctl #(
+      .LBL_L1_DEPTH   (LBL_L1_DEPTH),
+      .LBL_L2_DEPTH   (LBL_L2_DEPTH),
+      .LBL_L3_DEPTH   (LBL_L3_DEPTH),
+      .LBL_L4_DEPTH   (LBL_L4_DEPTH),
+      .RFC_PORT_DEPTH (RFC_PORT_DEPTH),
+      .RFC_PROTO_DEPTH(RFC_PROTO_DEPTH),
+      .RFC_T1_DEPTH   (RFC_T1_DEPTH),
+      .RFC_T2_DEPTH   (RFC_T2_DEPTH),
+      .RFC_T3_DEPTH   (RFC_T3_DEPTH),
+      .CNT_RULES      (CNT_RULES)
+  ) u_ctl (
       .aclk            (aclk),
       .aresetn         (aresetn),
       .s_axil_awaddr   (s_axil_awaddr),
