@@ -46,6 +46,19 @@ set_output_delay -clock aclk_virtual -min 0 $axil_out
 set_output_delay -clock aclk_virtual -max 800 [get_ports irq]
 set_output_delay -clock aclk_virtual -min 0 [get_ports irq]
 
+# Port drive and load
+# Every input comes from a register or a small buffer of the MACs, the log
+# sink or the AXI4-Lite interconnect beside the block, and is given the
+# kit's BUFx2 as its driver instead of an ideal edge.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+  [concat $stream_in $log_ready $axil_in [get_ports aresetn]]
+
+# Every output reaches the D pin of a register in the MACs, the log sink or
+# the interconnect over a short wire. The load of 2 fF stands for one flop
+# input (about 0.5 fF in this kit) and eight microns of signal wire (about
+# 1.4 fF).
+set_load 2 [concat $stream_ready $stream_out $log_out $axil_out [get_ports irq]]
+
 # Reset
 # The synchronous reset fans out to every control register on one net that
 # is not buffered before placement, so only data pins are timed here and
