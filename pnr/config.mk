@@ -61,5 +61,10 @@ export HOLD_SLACK_MARGIN = 15
 # constraints already holds its margin
 export SETUP_SLACK_MARGIN = 0
 
+# Time the paths from aresetn from the clock tree on. The hook of each step
+# from there runs this script, which takes the reset's false path out of the
+# constraints once placement has buffered the reset net.
+export PNR_RESET_TCL = $(PNR_DIR)/reset_paths.tcl
+
 # Record the sign-off figures at the end
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl

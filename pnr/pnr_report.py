@@ -24,6 +24,16 @@ def read_json(path):
         fail(f"cannot parse {path}: {error}")
 
 
+def number(text):
+    """A figure of the sign-off report, or None where it found none"""
+    if text == "none":
+        return None
+    try:
+        return float(text)
+    except ValueError:
+        fail(f"cannot read {text!r} as a number")
+
+
 def metric(data, key, path):
     if key not in data:
         fail(f"no {key} in {path}")
@@ -42,24 +52,40 @@ def main():
     results = options.flow_dir / "results" / "asap7" / options.nickname / "base"
     print(f"pnr-report: reading {reports}")
 
-    # Read slack per corner and unrouted nets
+    # Read slack per corner, reset paths, port terms and unrouted nets
     signoff_path = reports / "6_signoff.rpt"
     if not signoff_path.is_file():
         fail(f"missing {signoff_path}")
     corners = {}
+    resets = {}
+    loads = {}
+    slews = {}
     unrouted = None
     for line in signoff_path.read_text().splitlines():
         corner = re.fullmatch(r"corner (\S+) setup (\S+) hold (\S+)", line)
+        reset = re.fullmatch(r"reset (\S+) setup (\S+) hold (\S+)", line)
+        port = re.fullmatch(r"(load|slew) (\S+) (\S+) (\S+)", line)
         count = re.fullmatch(r"unrouted (\d+)", line)
         if corner:
             corners[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
+        elif reset:
+            resets[reset.group(1)] = (number(reset.group(2)), number(reset.group(3)))
+        elif port:
+            table = loads if port.group(1) == "load" else slews
+            table[port.group(2)] = (port.group(3), number(port.group(4)))
         elif count:
             unrouted = int(count.group(1))
         else:
             fail(f"unparsed line in {signoff_path}: {line!r}")
-    for name in ("WC", "BC"):
+    for name in sorted(set(corners) | {"WC", "BC"}):
         if name not in corners:
             fail(f"no corner {name} in {signoff_path}")
+        if name not in resets:
+            fail(f"no reset paths at {name} in {signoff_path}")
+        if name not in loads:
+            fail(f"no output port load at {name} in {signoff_path}")
+        if name not in slews:
+            fail(f"no input port slew at {name} in {signoff_path}")
     if unrouted is None:
         fail(f"no unrouted count in {signoff_path}")
 
@@ -94,6 +120,16 @@ def main():
     for name, (setup, hold) in sorted(corners.items(), reverse=True):
         print(f"{'setup slack ' + name + ' (ps)':<28}{setup:>14.1f}")
         print(f"{'hold slack ' + name + ' (ps)':<28}{hold:>14.1f}")
+    for name in sorted(corners, reverse=True):
+        for kind, value in zip(("setup", "hold"), resets[name]):
+            shown = "none" if value is None else f"{value:.1f}"
+            print(f"{'aresetn ' + kind + ' ' + name + ' (ps)':<28}{shown:>14}")
+        port, load = loads[name]
+        shown = "none" if load is None else f"{load:.2f}"
+        print(f"{port + ' load ' + name + ' (fF)':<28}{shown:>14}")
+        port, slew = slews[name]
+        shown = "none" if slew is None else f"{slew:.1f}"
+        print(f"{port + ' slew ' + name + ' (ps)':<28}{shown:>14}")
     print(f"{'router DRC violations':<28}{drc_count:>14}")
     print(f"{'unrouted nets':<28}{unrouted:>14}")
     print(f"{'connection check':<28}{'pass' if check.returncode == 0 else 'FAIL':>14}")
@@ -109,6 +145,18 @@ def main():
             problems.append(f"setup slack {setup:.1f} ps at {name}")
         if hold < 0:
             problems.append(f"hold slack {hold:.1f} ps at {name}")
+    for name in corners:
+        for kind, value in zip(("setup", "hold"), resets[name]):
+            if value is None:
+                problems.append(f"no timed {kind} path from aresetn at {name}")
+            elif value < 0:
+                problems.append(f"{kind} slack {value:.1f} ps from aresetn at {name}")
+        port, load = loads[name]
+        if not load:
+            problems.append(f"no load on {port} at {name}")
+        port, slew = slews[name]
+        if not slew:
+            problems.append(f"no input slew on {port} at {name}")
     if drc_count:
         problems.append(f"{drc_count} DRC violations")
     if unrouted:
@@ -118,6 +166,7 @@ def main():
     if problems:
         fail(", ".join(problems))
     print("pnr-report: PASS, routed with no DRC violation and no negative slack at WC and BC,"
+          " the paths from aresetn timed, the ports loaded and driven,"
           " every net driven and every pin connected")
 
 

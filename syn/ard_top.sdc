@@ -61,9 +61,11 @@ set_load 2 [concat $stream_ready $stream_out $log_out $axil_out [get_ports irq]]
 
 # Reset
 # The synchronous reset fans out to every control register on one net that
-# is not buffered before placement, so only data pins are timed here and
-# the path from aresetn is false. A layout step that has buffered the net
-# can time it by removing this exception with unset_path_exceptions.
+# is not buffered before placement. Synthesis and the layout steps up to
+# placement therefore time data pins only, and the paths from aresetn are
+# false here. The layout removes this exception at the clock tree step,
+# once placement has buffered the net, and signs off with every path from
+# aresetn timed at both corners.
 set_input_delay -clock aclk_virtual -max 550 [get_ports aresetn]
 set_input_delay -clock aclk_virtual -min 50 [get_ports aresetn]
 set_false_path -from [get_ports aresetn]
