@@ -67,10 +67,13 @@ pnr-synth:
 # ideal clock while the registers see the tree's insertion delay, and hold
 # repair pads every input path by that delay. The router's own flow
 # variable for this is not read when the stock flow starts each step, so a
-# hook of each step sets it.
+# hook of each step sets it. The stock flow takes one script per hook, so
+# pnr_post_place.tcl runs this and then the reset script of pnr/config.mk
+# (PNR_RESET_TCL), which times the paths from aresetn from the tree on.
 PNR_ALIGN_HOOK := $(PNR_ROOT)/tools/pnr_align_clocks.tcl
+PNR_POST_PLACE_HOOK := $(PNR_ROOT)/tools/pnr_post_place.tcl
 PNR_ALIGN_STEPS := CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
-PNR_ALIGN_SETTINGS := $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN_HOOK))
+PNR_ALIGN_SETTINGS := $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_POST_PLACE_HOOK))
 
 # Keep the unit ports from the first step on (laypnr's -keep_module_ports;
 # its flow variable PNR_KEEP_MODULES left the ports free when the stock
@@ -86,7 +89,8 @@ PNR_FLOW_SETTINGS = $(PNR_ALIGN_SETTINGS) POST_DETAIL_ROUTE_TCL=$(PNR_ROUTED_HOO
 # without the project's make options, whose parallel jobs it does not need.
 pnr-flow: pnr-synth
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr-flow: FLOW_HOME is not set"; exit 1; }
-	@for file in $(PNR_ALIGN_HOOK) $(PNR_KEEP_HOOK) $(PNR_ROUTED_HOOK); do \
+	@for file in $(PNR_ALIGN_HOOK) $(PNR_POST_PLACE_HOOK) $(PNR_KEEP_HOOK) $(PNR_ROUTED_HOOK) \
+	    $(PNR_ROOT)/pnr/reset_paths.tcl; do \
 	  test -f $$file || { echo "pnr-flow: missing $$file"; exit 1; }; done
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr-flow: missing $(LAYPNR)"; exit 1; }
 	@rm -rf $(PNR_BUILD)/flow && mkdir -p $(PNR_BUILD)/flow
