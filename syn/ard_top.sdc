@@ -54,10 +54,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
   [concat $stream_in $log_ready $axil_in [get_ports aresetn]]
 
 # Every output reaches the D pin of a register in the MACs, the log sink or
-# the interconnect over a short wire. The load of 2 fF stands for one flop
-# input (about 0.5 fF in this kit) and eight microns of signal wire (about
-# 1.4 fF).
-set_load 2 [concat $stream_ready $stream_out $log_out $axil_out [get_ports irq]]
+# the interconnect over a short wire. The load of 5 fF stands for one flop
+# input (about 0.5 fF in this kit) and about 25 microns of signal wire
+# (about 4.3 fF).
+set_load 5 [concat $stream_ready $stream_out $log_out $axil_out [get_ports irq]]
 
 # Reset
 # The synchronous reset fans out to every control register on one net that
