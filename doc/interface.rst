@@ -153,6 +153,12 @@ ready outputs are high, so a beat or a register access can complete at
 cycle 1 at the earliest. ``m_axis*_tvalid`` stays low until 96 cycles
 after reset.
 
+A reset cuts whatever is in flight at the ports. A frame or log record
+that is leaving when ``aresetn`` falls ends without ``tlast``, the rest of
+a frame that is entering is taken as a new frame after reset, and a
+pending AXI4-Lite response is lost. Reset the MACs, the log sink and the
+AXI4-Lite master together with the block.
+
 RAM contents are not trusted after reset. The flow table (1,024 cycles)
 and the per-rule counters are swept clear after reset, and
 STATUS.INIT_DONE rises when both sweeps are done. Flow commands and
@@ -169,8 +175,10 @@ Parser
 The parser reads the first 256 bytes (four beats) of each frame. A
 header byte is usable only if its beat was accepted no later than cycle
 n + 6. If the walk needs a byte of a later beat while the frame has not
-ended, the key gets exception class LATE. A byte beyond the end of the
-frame gives the truncation classes below instead.
+ended, the key gets exception class LATE. A byte that the frame must hold
+counts as needed even when the walk skips it (IPv4 options, the rest of
+an extension header, TCP options after the end of the list). A byte
+beyond the end of the frame gives the truncation classes below instead.
 
 When the last beat of a frame is accepted no later than cycle n + 15
 with ``tuser`` set, the key gets class MAC_ERROR, which takes precedence
@@ -180,8 +188,11 @@ state. Every accepted ``tlast`` beat with ``tuser`` set counts in the
 MACERR statistic of its port.
 
 Otherwise the first fault met while walking the headers in order decides
-the class, and within a layer the length checks that need no further
-frame byte come before those that do. The frame's length counts as known
+the class. Within a layer each field is checked once its bytes are in
+the frame, in header order. IPv4 checks the version and IHL, then the
+total length against IHL x 4, then the header and the total length
+against the frame. IPv6 checks the version, then that its 40 bytes are
+in the frame, then the payload length. The frame's length counts as known
 only when its last beat was accepted by cycle n + 6. Otherwise the IPv4
 total-length and IPv6 payload-length checks against the frame are
 skipped, and a needed byte past the bytes received by then gives LATE.
@@ -470,9 +481,10 @@ The overlay holds 256 rules, all invalid after reset. A rule is 384 bits
 A packet matches a valid rule when the top SLEN bits of its source line
 equal those of {SFAM, SRC}, the same holds for the destination, both
 ports are inside their ranges, and the protocol matches or PANY is set.
-The winner among matching overlay rules is the one with the smallest
-(PRIO, slot). It beats the RFC winner r when PRIO <= r, and always when
-no RFC rule matched. The combined list therefore has one order, in which
+A rule whose port ranges are not both full never matches a non-first
+fragment. The winner among matching overlay rules is the one with the
+smallest (PRIO, slot). It beats the RFC winner r when PRIO <= r, and
+always when no RFC rule matched. The combined list therefore has one order, in which
 an overlay rule of priority p sits just before RFC rule p and overlay
 rules of equal priority go by slot. A packet that matches nothing gets
 the DEFAULT_ACTION register's action and rule NONE.
@@ -669,7 +681,8 @@ of the SYN proxy they apply under every action but DENY (see SYN proxy).
      - CREATE or CHECK, miss, anything else
      - Drop, reason NO_ENTRY
 
-A lone SYN has SYN set and ACK, RST and FIN clear. A dropped packet never
+A lone SYN has SYN set and ACK, RST and FIN clear. A SYN+ACK has SYN and
+ACK set and RST and FIN clear. A dropped packet never
 changes an entry, and in particular never refreshes SEEN. A packet that
 the state machine rejects counts in OUT_OF_STATE under any action,
 ALLOW included. The only drop
@@ -1250,16 +1263,19 @@ hold, and its beats then leave in cycles t to t + n - 1:
   meter compared is the value in cycle t, which holds the bytes of
   cycles up to t - 1 and none of the frame's own.
 
+A frame at the head of its queue waits for at most seven cycles in which
+all of these hold.
+
 The link meter M of an output counts bytes in units of 1/256. In every
-cycle M becomes max(0, M - LINK_RATE) + 256 x b, where b is the number of
-bytes that the output sends in that cycle (the ones in ``tkeep``), plus
-24 on a ``tlast`` beat for the preamble, frame check sequence and
-inter-frame gap. LINK_RATE is in 1/256 bytes per cycle, and its reset
+cycle M becomes min(2^32 - 1, max(0, M - LINK_RATE)) + 256 x b, where b
+is the number of bytes that the output sends in that cycle (the ones in
+``tkeep``), plus 24 on a ``tlast`` beat for the preamble, frame check
+sequence and inter-frame gap. LINK_RATE is in 1/256 bytes per cycle, and its reset
 value 0x1BC7 is 100 Gb/s at 450 MHz. Forwarded beats are never delayed,
 so M can exceed LINK_SLACK, and then no generated frame starts until M
 has drained below it. A frame that has started is sent whole. GEN_SENT
-of the output counts its generated frames. M saturates at 2^32 - 1, and a
-write to LINK_RATE or LINK_SLACK takes effect within two cycles.
+of the output counts its generated frames. A write to LINK_RATE or
+LINK_SLACK takes effect within two cycles.
 
 Translation
 ~~~~~~~~~~~
@@ -1390,8 +1406,8 @@ Requests that meet
 
 * A host insert, delete, query or flush and a packet of the same flow
   are ordered by their slots, as for any entry. A host insert that lands
-  between P2 and P8 keeps the proxy fields, so P8 still applies when the
-  state it wrote is PROXY_SYN_SENT, and P12 when it wrote another state.
+  between P2 and P8 keeps the proxy fields, and the rows of the state it
+  wrote apply.
 * A commit between P1 and P2 changes the action that the cookie ACK
   meets. Under CREATE or CHECK the client gets the RST of row 9, under
   ALLOW and DENY nothing is generated.
@@ -1564,7 +1580,7 @@ response.
      - CNT_RULE
      - RW
      - 0
-     - [12:0] takes a snapshot of the rule's counters; stalls until taken; above 4,351 refused
+     - [12:0] takes a snapshot of the rule's counters; stalls until taken; above 4,351 refused, and at or above the counter count in a build with fewer counters
    * - 0x384 to 0x390
      - CNT_PKT_LO, CNT_PKT_HI, CNT_BYTE_LO, CNT_BYTE_HI
      - RO
@@ -1701,14 +1717,17 @@ INIT_DONE.
    * - 6
      - CNT_CLEAR (rule, or every rule with ALL)
 
-Any other opcode completes with BAD_CMD. CPL_POP with no completion
-waiting does nothing. Completions of COMMIT, FLOW_FLUSH, CNT_CLEAR and
-any other opcode carry zero in words 1 to 4, and CNT_CLEAR does not wait
-for INIT_DONE. A completion holds the status in
-word 0 bits 3..0, the opcode in bits 7..4 and the command's sequence
-number (pushes since reset, modulo 256) in bits 15..8. Word 1 holds the
-state, word 2 the age in microseconds, word 3 the rule id and word 4 the
-timeout.
+Any other opcode completes with BAD_CMD. A CNT_CLEAR of a rule id above
+4,351 without ALL completes with BAD_CMD, and so does one at or above
+the counter count of a build with fewer counters. CPL_POP with no
+completion waiting does nothing. Completions of COMMIT, FLOW_FLUSH,
+CNT_CLEAR and any other opcode carry zero in words 1 to 4. CNT_CLEAR,
+like a CNT_RULE snapshot, waits for the counters' sweep after reset. A
+completion holds the status in word 0 bits 3..0, the opcode in bits 7..4
+and the command's sequence number in bits 15..8, which is the number of
+earlier pushes since reset, modulo 256, so the first push is 0. Word 1
+holds the state, word 2 the age in microseconds, word 3 the rule id and
+word 4 the timeout.
 
 .. list-table::
    :header-rows: 1
@@ -1786,7 +1805,7 @@ beat.
    * - 50
      - Forward bit (0)
    * - 54..51
-     - Flow state
+     - Flow state after the packet, 0 when the packet had no flow access or left no entry of its key
    * - 70..55
      - Frame length in bytes
    * - 77..71
@@ -1797,8 +1816,10 @@ The frame length saturates at 65,535. Each port holds up to 16 records,
 and a record that finds its port's store full when the packet's first
 beat leaves is discarded whole and counted (LOG_DROP, LOG_OVERFLOW
 interrupt). A record is held from that first beat until its last beat is
-taken from ``m_axis_log``. With ``m_axis_log_tready`` low from before
-the first drop, a port therefore keeps exactly its first 16 records.
+taken from ``m_axis_log``. A record whose last beat is taken in the cycle
+that a packet's first beat leaves still counts in that cycle. With
+``m_axis_log_tready`` low from before the first drop, a port therefore
+keeps exactly its first 16 records.
 Records of one port keep packet order, and records of the two ports
 interleave in any order but never inside a record.
 
