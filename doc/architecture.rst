@@ -527,11 +527,8 @@ path at 450 MHz. The step and limit of a generated first beat are formed
 beside those of any other beat, and the output register's multiplexer is
 steered by stage bits alone, so the start decision only selects between
 finished values. The meter register saturates at 2^32 - 1, which is the
-drained level and can therefore lie up to LINK_RATE above the drained
-meter of the specification after the meter has saturated. A start can
-then come one cycle after the earliest cycle that the specification
-allows. The specification only names the cycles in which a frame may
-start, so this is permitted.
+drained level, as the specification's meter saturates before the bytes
+of a cycle are added.
 
 Generated frames have no latency promise. On an idle output a frame goes
 out about 5 cycles after its trigger's first beat with the stand-in
@@ -594,7 +591,7 @@ unit that owns the table answers when the RAM of that bank is free. The
 command sequencer runs commands one at a time in order. Flow commands
 take a maintenance slot through ``ard_slot`` and return through the flow
 table. A commit waits for the window to be idle, writes the shadow bank's
-policy-valid bit and generation, flips the epoch and then waits 36 cycles
+policy-valid bit and generation, flips the epoch and then waits 48 cycles
 for the old bank's operations to drain. Argument checks of flow inserts
 are made here, so a bad command never takes a slot.
 
@@ -619,72 +616,13 @@ ports keep 150 ps for the neighbouring registers. All use one set of
 synthesis options, listed under Synthesis in the Tool flow document. The
 layout runs at reduced sizes and is described in the known issues.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Worst setup slack
-     - Total negative slack
-     - Failing endpoints
-     - Cells
-     - Area
-   * - ``make synth``
-     - +20.5 ps
-     - 0
-     - 0
-     - 1,448,108
-     - 2.52 mm2, 3,330 macros
-   * - ``make syn-ftab``
-     - -128.2 ps
-     - -8.46 ns
-     - 102
-     - 554,623
-     - 0.083 mm2
-   * - ``make syn-parse``
-     - +222.5 ps
-     - 0
-     - 0
-     - 54,582
-     - 0.0087 mm2
-   * - ``make syn-label``
-     - +358.1 ps
-     - 0
-     - 0
-     - 90,535
-     - 0.270 mm2, 120 macros
-   * - ``make syn-cookie``
-     - +93.1 ps
-     - 0
-     - 0
-     - 38,810
-     - 0.0068 mm2
-   * - ``make syn-resp``
-     - +518.8 ps
-     - 0
-     - 0
-     - 21,929
-     - 0.0032 mm2
-   * - ``make syn-verdict``
-     - +325.6 ps
-     - 0
-     - 0
-     - 210,058
-     - 0.064 mm2, 220 macros
-
-``make synth`` builds the whole design 100 ps inside the clock and
-gives its slack against the constraints, because synthesis trades spare
-time for area until its own estimate is just met and leaves some fan-out
-trees to layout. Its worst path on this revision runs into the flow
-table's age stage (+20.5 ps), then come the port 0 parser's header stage
-(``in_keep_reg`` to ``a1_ipv4_reg``, +73.2 ps) and the per-rule counters
-(+151.9 ps). The flow table's window checks and the candidate's window
-sums are not among the paths within 100 ps. These ``make synth``
-figures predate the SYN proxy, and ``make synth`` was not rerun after
-the timing changes of the translated window checks. The ``make syn-ftab``
-row is from this revision, and the known issues list its misses and the
-best figure of the attempts on the proxy revision. The margins move by
-some 100 ps between runs with unrelated changes, as the known issues
-describe.
+The figures of this revision are in the README's table of measured
+results, and the known issues list every timing target that is missed.
+``make synth`` builds the whole design 100 ps inside the clock and gives
+its slack against the constraints, because synthesis trades spare time
+for area until its own estimate is just met and leaves some fan-out
+trees to layout. The margins move by some 100 ps between runs with
+unrelated changes, as the known issues describe.
 
 That synthesis builds an adder as a ripple chain unless its path is
 critical, so the pipeline is arranged for it. Every stage holds at most
@@ -729,15 +667,8 @@ with its one-hot pointer, and it moves the pointer whether or not the
 header has failed, because a finished walk reads the pointer no more.
 The index after a fragment header is a constant of each slot. The walk
 has no adder or decoder, at the cost of about 1,200 registers per
-parser, and in ``make syn-parse`` its worst path keeps +846.1 ps.
-The TCP option walk carries the last MSS option beside the last window
-scale in every segment summary, so its depth is unchanged, and its worst
-path keeps +521.5 ps. The parser's worst path is still its header stage
-(``in_keep_reg`` to ``a1_exc_reg``). The ``make syn-parse`` figures were
-taken after the parser gained the TCP fields of the SYN proxy, and the
-``make syn-resp`` and ``make syn-verdict`` rows after the merge's start
-decision and descriptor pop were shortened. The other rows of the table
-are from the revision before.
+parser. The TCP option walk carries the last MSS option beside the last
+window scale in every segment summary, so its depth is unchanged.
 
 The label search compares the address with the eight boundaries of a
 node in 32-bit chunks while the node leaves its RAM, and joins the
@@ -751,8 +682,6 @@ Each stage of the cookie unit holds one 64-bit add and its xor. Aimed at
 the clock itself, synthesis left the add of one half round as a ripple
 chain with a short lookahead and missed by 27.3 ps on one endpoint, so
 ``make syn-cookie`` aims 100 ps inside the clock as ``make synth`` does.
-Its worst path then runs through the v0 add of a first half round
-(+93.1 ps).
 
 The verdict unit is synthesized whole with its two frame builders and
 its RAMs as macros (``make syn-verdict``). Its link meter adds each
@@ -761,9 +690,7 @@ borrow, whose neighbours are formed beside the add, because a plain
 34-bit add with saturation missed the clock by 116 ps. The descriptor pop
 reads the mark fetched a cycle ahead, and the builder's buffer holds each
 frame's beats and last keep, so the start decision only selects finished
-steps and limits. Its closest path is now the frame length from the
-builder's buffer into the meter limit (+325.6 ps), just ahead of the
-counter pipeline (+327.5 ps).
+steps and limits.
 
 RAMs
 ----
