@@ -267,10 +267,10 @@ m17
 m47
    The row lowers the start limit of the link meter by 1/256 byte, so a
    generated frame starts a cycle later only when the meter stands
-   exactly that far below LINK_SLACK. The specification gives the
-   conditions that a start needs but no cycle by which a waiting frame
-   must start, so no test written from it can fail the fault, and the
-   fault is not equivalent either.
+   exactly that far below LINK_SLACK. The delay breaks the
+   specification's bound of seven cycles on a waiting frame only when
+   the frame has already waited all seven, which no test arranges, and
+   the fault is not equivalent either.
 
 Weaknesses
 ----------
@@ -451,15 +451,6 @@ SYN proxy captures
    made for step 63 and stale steps 1 and 2. A reset with generated
    frames still queued is not run, since the runner waits for every
    predicted frame before a reset.
-
-Link meter ceiling
-   The link meter register holds the drained level and saturates at
-   2^32 - 1, while the specification saturates the meter before the
-   drain. After the meter has saturated, which takes about 16 MiB sent
-   above LINK_RATE, the register stays up to LINK_RATE higher than the
-   specification's meter until both reach zero, so a generated frame can
-   start one cycle later than the earliest allowed cycle. No test reaches
-   the ceiling.
 
 Random proxy mix
    ``tb_proxy_mix`` applies keys, commits and changes LINK_SLACK only

@@ -291,9 +291,9 @@ Two rows are waived:
 * m47 lowers the start limit of the link meter by 1/256 byte. A frame is
   then refused only when the meter stands exactly 1/256 byte below
   LINK_SLACK, and it starts in a later cycle, once the meter has drained.
-  The interface specification lists the conditions that a start needs but
-  gives no cycle by which a waiting frame must start, so no test written
-  from it can fail the fault, and the fault is not equivalent either.
+  The delay breaks the interface specification's bound of seven cycles
+  on a waiting frame only when the frame has already waited all seven,
+  which no test arranges, and the fault is not equivalent either.
 
 Results
 -------
@@ -564,7 +564,7 @@ last run of each row, and the table below says how each row was caught.
      - data
      - constant
      - ``test-vdgen``
-     - waived, later start is allowed by the specification
+     - waived, a start one cycle later that no test drives past the specification's bound
    * - m48
      - state
      - control
