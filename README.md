@@ -124,14 +124,18 @@ sequence.
 | `.ci/run` | CI in about half an hour (under 35 minutes on a clean clone on an idle 8-core machine) | not met: CI's own run passed in 3,553 s on the revision before the present schedule. The present schedule is estimated at about 3,130 s from measured job times, bound by about 27,100 s of processor time (see the known issues). A run on a clean clone of this revision with an empty HOME passed in 74 minutes on a machine shared with a layout and its equivalence jobs |
 | `mutants` | every row killed, at most two waived | 46 rows: 44 killed by the tests they name and 2 waived (m17 and m47), every row on this revision |
 
-The reduced sizes of `make pnr` are a flow table of 32 buckets by 2 ways,
-label levels 3 and 4 of 16 nodes, RFC tables of 16 entries, 16 overlay
-rules and 64 rule counters (`REDUCED_PARAMS` in the Makefile). Synthesis
-and layout keep the twelve unit instances as modules, so that the routed
-netlist can be proved equal to its RTL unit by unit. The reduced top
-still holds about 829,000 cells in synthesis, because the widths of the
-parsers, the hash, the cookie unit, the flow-table pipeline and the label
-lines do not depend on the table sizes.
+The reduced sizes of `make pnr` are a flow table of 32 buckets by 2
+ways, label levels 3 and 4 of 16 nodes, RFC tables of 16 entries, 16
+overlay rules and 64 rule counters (`REDUCED_PARAMS` in the Makefile).
+At these sizes the table window refuses entries past each smaller table,
+the counter commands refuse rule ids at or above the counter count, each
+table index that classification forms and each 10-bit bucket field keeps
+its low bits, and only rule ids below the counter count are counted.
+Synthesis and layout keep the twelve unit instances as modules, so that
+the routed netlist can be proved equal to its RTL unit by unit. The
+reduced top still holds about 829,000 cells in synthesis, because the
+widths of the parsers, the hash, the cookie unit, the flow-table
+pipeline and the label lines do not depend on the table sizes.
 
 ## Build and test
 
