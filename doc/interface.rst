@@ -1107,7 +1107,7 @@ WS_MISMATCH statistic counts it. The row counts in PX_ESTAB.
 
 On an entry whose GEN differs from the stamped generation, P5 and P8
 write SEEN and GEN as rows 6 and 7 do. A packet from C that revalidates
-the entry also writes GEN, and S's SYN+ACK in P8 changes neither SEEN
+the entry also writes GEN, and S's packet in P8 changes neither SEEN
 nor GEN. The rows that leave the entry unchanged write neither. In P5,
 PX_RESEND is an unsigned number, so a value of 2^31 or more never sends
 the SYN again.
@@ -1393,7 +1393,7 @@ Statistics
      - Proxied connections established (P8)
    * - 22
      - WS_MISMATCH
-     - Server SYN+ACKs whose window scale differs from PX_ADV.WSCALE (P8)
+     - Server packets of P8 whose window scale differs from PX_ADV.WSCALE
    * - 23, 24
      - GEN_SENT0, GEN_SENT1
      - Generated frames sent on each output
