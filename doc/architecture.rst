@@ -567,20 +567,18 @@ for four stages, one for the IPv4 header and one for the TCP
 pseudo-header and segment. They add groups of four 16-bit words, then
 groups of four partial sums, then the last two, and the fourth stage
 folds the carries twice and complements the result. Each stage thus holds
-one add of at most 21 bits or the two 16-bit folds, and the tightest
-stage of the trees keeps 620 ps at the slow corner in
-``make syn-resp``. The request's fields follow the trees in
-a delay line, and when both checksums are ready the bytes are placed
-behind the trigger's MAC addresses and tags and written into a buffer of
-four frames, together with the frame's beat count and the keep of its
-last beat, so that the merge reads these from the buffer's output
-without further logic. A frame can be taken six cycles after its request was
-accepted, and it is held until the merge takes it whole
-(``frame_pop``). The request side counts the frames in the pipeline and
-the buffer together and lowers ``req_ready`` at four, so the buffer never
-overflows. With every frame taken at once, four requests are accepted in
-every seven cycles (``make test-resp`` measures 199 requests in 346
-cycles).
+one add of at most 21 bits or the two 16-bit folds. The request's fields
+follow the trees in a delay line, and when both checksums are ready the
+bytes are placed behind the trigger's MAC addresses and tags and
+written into a buffer of four frames, together with the frame's beat
+count and the keep of its last beat, so that the merge reads these from
+the buffer's output without further logic. A frame can be taken six
+cycles after its request was accepted, and it is held until the merge
+takes it whole (``frame_pop``). The request side counts the frames in
+the pipeline and the buffer together and lowers ``req_ready`` at four,
+so the buffer never overflows. With every frame taken at once, four
+requests are accepted in every seven cycles (``make test-resp``
+measures 199 requests in 346 cycles).
 
 Control
 -------
