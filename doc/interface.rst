@@ -484,9 +484,9 @@ ports are inside their ranges, and the protocol matches or PANY is set.
 A rule whose port ranges are not both full never matches a non-first
 fragment. The winner among matching overlay rules is the one with the
 smallest (PRIO, slot). It beats the RFC winner r when PRIO <= r, and
-always when no RFC rule matched. The combined list therefore has one order, in which
-an overlay rule of priority p sits just before RFC rule p and overlay
-rules of equal priority go by slot. A packet that matches nothing gets
+always when no RFC rule matched. The combined list therefore has one
+order, in which an overlay rule of priority p sits just before RFC rule
+p and overlay rules of equal priority go by slot. A packet that matches nothing gets
 the DEFAULT_ACTION register's action and rule NONE.
 
 An overlay write is applied between two slots before its write response
@@ -682,8 +682,8 @@ of the SYN proxy they apply under every action but DENY (see SYN proxy).
      - Drop, reason NO_ENTRY
 
 A lone SYN has SYN set and ACK, RST and FIN clear. A SYN+ACK has SYN and
-ACK set and RST and FIN clear. A dropped packet never
-changes an entry, and in particular never refreshes SEEN. A packet that
+ACK set and RST and FIN clear. A dropped packet never changes an entry,
+and in particular never refreshes SEEN. A packet that
 the state machine rejects counts in OUT_OF_STATE under any action,
 ALLOW included. The only drop
 that changes the table is the revalidation removal below. One exception
@@ -1270,8 +1270,8 @@ The link meter M of an output counts bytes in units of 1/256. In every
 cycle M becomes min(2^32 - 1, max(0, M - LINK_RATE)) + 256 x b, where b
 is the number of bytes that the output sends in that cycle (the ones in
 ``tkeep``), plus 24 on a ``tlast`` beat for the preamble, frame check
-sequence and inter-frame gap. LINK_RATE is in 1/256 bytes per cycle, and its reset
-value 0x1BC7 is 100 Gb/s at 450 MHz. Forwarded beats are never delayed,
+sequence and inter-frame gap. LINK_RATE is in 1/256 bytes per cycle,
+and its reset value 0x1BC7 is 100 Gb/s at 450 MHz. Forwarded beats are never delayed,
 so M can exceed LINK_SLACK, and then no generated frame starts until M
 has drained below it. A frame that has started is sent whole. GEN_SENT
 of the output counts its generated frames. A write to LINK_RATE or

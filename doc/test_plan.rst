@@ -389,9 +389,10 @@ each of the cookie unit, the frame builder, the output merge with link
 meter and the proxy rows. Every row that ran on the current RTL was
 killed, except the two that are waived (m17, whose equivalence proof no
 longer finishes, and m47, whose one-cycle delay no test drives past the
-specification's bound on a waiting frame). The mutation document says which rows ran on which RTL. ``make formal``
-runs the proofs of CI and ``make formal-deep`` the deeper ones outside
-CI, both listed in the formal proofs document.
+specification's bound on a waiting frame). The mutation document says
+which rows ran on which RTL. ``make formal`` runs the proofs of CI and
+``make formal-deep`` the deeper ones outside CI, both listed in the
+formal proofs document.
 
 Running coverage
 ----------------
