@@ -266,11 +266,13 @@ m17
 
 m47
    The row lowers the start limit of the link meter by 1/256 byte, so a
-   generated frame starts a cycle later only when the meter stands
-   exactly that far below LINK_SLACK. The delay breaks the
-   specification's bound of seven cycles on a waiting frame only when
-   the frame has already waited all seven, which no test arranges, and
-   the fault is not equivalent either.
+   generated frame is refused while the meter stands exactly that far
+   below LINK_SLACK. It starts once the meter drains, or never while
+   LINK_RATE is 0, and either can break the specification's bound of
+   seven cycles on a waiting frame. A test written from the
+   specification could therefore kill the row, but it would have to set
+   the meter to that exact value, and none does. The fault is not
+   equivalent.
 
 Weaknesses
 ----------

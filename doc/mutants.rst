@@ -289,11 +289,11 @@ Two rows are waived:
   levels 2 to 4) unproved since the boundary compares were split into
   32-bit chunks, so ``make mutants-prove`` fails on it.
 * m47 lowers the start limit of the link meter by 1/256 byte. A frame is
-  then refused only when the meter stands exactly 1/256 byte below
-  LINK_SLACK, and it starts in a later cycle, once the meter has drained.
-  The delay breaks the interface specification's bound of seven cycles
-  on a waiting frame only when the frame has already waited all seven,
-  which no test arranges, and the fault is not equivalent either.
+  then refused while the meter stands exactly 1/256 byte below
+  LINK_SLACK, and it starts once the meter drains, or never while
+  LINK_RATE is 0. That can break the interface specification's bound of
+  seven cycles on a waiting frame, but no test sets the meter to that
+  exact value, and the fault is not equivalent.
 
 Results
 -------
@@ -564,7 +564,7 @@ last run of each row, and the table below says how each row was caught.
      - data
      - constant
      - ``test-vdgen``
-     - waived, a start one cycle later that no test drives past the specification's bound
+     - waived, a start refused at one meter value that no test sets
    * - m48
      - state
      - control
