@@ -599,7 +599,7 @@ Timing
 The whole design is synthesized at full size with the RAM macros
 (``make synth``) at the slow corner of ASAP7 against a 2,222 ps clock,
 and the flow table with its state function alone with its bucket RAMs as
-black boxes (``make syn-ftab``, 2,220 ps). The parser and the label
+black boxes (``make syn-ftab``, 2,222 ps). The parser and the label
 search are also synthesized alone (``make syn-parse``,
 ``make syn-label``, 2,222 ps), and so are the cookie unit
 (``make syn-cookie``, 2,222 ps, aimed 100 ps inside the clock as the
