@@ -1,3 +1,12 @@
+# Every unit synthesis is aimed inside the clock by the margin of the whole
+# design (SYNTH_MARGIN), as make synth is, and its report adds the margin
+# back, so that the figures it prints are against the unit's SDC. Aimed at
+# the clock itself, synthesis trades speed for area on paths that then miss
+# by tens of picoseconds: the flow table missed by 167 ps against the top's
+# clock terms, and met with the margin.
+SYN_UNIT_AIM = setup_uncertainty=$(shell echo $$(( $(SYNTH_SDC_SETUP_UNCERTAINTY) + $(SYNTH_MARGIN) )))
+syn_unit_report = $(PYTHON) $(SYNTH_REPORT) --top $(1) --margin $(SYNTH_MARGIN) $(2)/synth.log
+
 # Unit synthesis of the flow table with its state function, timed at the
 # slow corner with the options of the whole design. The bucket RAMs stay
 # black boxes.
@@ -11,8 +20,9 @@ SYN_FTAB_FOCUS ?= wb_base*/D wb_entry*/D wb_way*/D wb_live_at*/D
 .PHONY: syn-ftab
 syn-ftab:
 	$(call synth_run,ard_ftab,$(SYN_FTAB_SOURCES),$(SYNTH_ROOT)/syn/ftab.sdc,$(SYN_FTAB_DIR),\
-	  include=$(SYNTH_ROOT)/rtl blackbox=ard_ram_1r1w parameter="$(SYN_FTAB_PARAMS)" focus="$(SYN_FTAB_FOCUS)")
-	$(PYTHON) $(SYNTH_REPORT) --top ard_ftab $(SYN_FTAB_DIR)/synth.log
+	  include=$(SYNTH_ROOT)/rtl blackbox=ard_ram_1r1w parameter="$(SYN_FTAB_PARAMS)" focus="$(SYN_FTAB_FOCUS)" \
+	  $(SYN_UNIT_AIM))
+	$(call syn_unit_report,ard_ftab,$(SYN_FTAB_DIR))
 	@echo "syn-ftab: log in $(SYN_FTAB_DIR)/synth.log"
 
 # Unit synthesis of one parser with the same options. Its beats come from
@@ -26,8 +36,8 @@ SYN_PARSE_FOCUS ?= u_ext.*/D
 .PHONY: syn-parse
 syn-parse:
 	$(call synth_run,ard_parse,$(SYNTH_ROOT)/rtl/ard_parse.f,$(SYN_PARSE_SDC),$(SYN_PARSE_DIR),\
-	  focus="$(SYN_PARSE_FOCUS)")
-	$(PYTHON) $(SYNTH_REPORT) --top ard_parse $(SYN_PARSE_DIR)/synth.log
+	  focus="$(SYN_PARSE_FOCUS)" $(SYN_UNIT_AIM))
+	$(call syn_unit_report,ard_parse,$(SYN_PARSE_DIR))
 	@echo "syn-parse: log in $(SYN_PARSE_DIR)/synth.log"
 
 # Unit synthesis of the label search at full size, with its node RAMs
@@ -41,16 +51,13 @@ SYN_LABEL_FOCUS ?= *u_level2.out_result_reg*/D
 .PHONY: syn-label
 syn-label:
 	$(call synth_run,ard_label,$(SYNTH_ROOT)/rtl/ard_label.f,$(SYN_LABEL_SDC),$(SYN_LABEL_DIR),\
-	  define=$(RAM_MACRO_DEFINE) parameter="$(SYN_LABEL_PARAMS)" focus="$(SYN_LABEL_FOCUS)")
-	$(PYTHON) $(SYNTH_REPORT) --top ard_label $(SYN_LABEL_DIR)/synth.log
+	  define=$(RAM_MACRO_DEFINE) parameter="$(SYN_LABEL_PARAMS)" focus="$(SYN_LABEL_FOCUS)" $(SYN_UNIT_AIM))
+	$(call syn_unit_report,ard_label,$(SYN_LABEL_DIR))
 	@echo "syn-label: log in $(SYN_LABEL_DIR)/synth.log"
 
-# Unit synthesis of the cookie unit, aimed inside the clock by the margin
-# of the whole design. Aimed at the clock itself, the synthesis keeps some
-# 64-bit adds as ripple chains and misses by a few tens of picoseconds.
-# Its operation comes from the slot register and its results go to
-# registers of the flow table and the control unit, as syn/cookie.sdc
-# describes.
+# Unit synthesis of the cookie unit. Its operation comes from the slot
+# register and its results go to registers of the flow table and the
+# control unit, as syn/cookie.sdc describes.
 
 SYN_COOKIE_DIR ?= $(abspath $(BUILD))/syn-cookie
 SYN_COOKIE_SDC ?= $(SYNTH_ROOT)/syn/cookie.sdc
@@ -59,9 +66,8 @@ SYN_COOKIE_FOCUS ?= *state_reg*/D
 .PHONY: syn-cookie
 syn-cookie:
 	$(call synth_run,ard_cookie,$(SYNTH_ROOT)/rtl/ard_cookie.f,$(SYN_COOKIE_SDC),$(SYN_COOKIE_DIR),\
-	  focus="$(SYN_COOKIE_FOCUS)" \
-	  setup_uncertainty=$(shell echo $$(( $(SYNTH_SDC_SETUP_UNCERTAINTY) + $(SYNTH_MARGIN) ))))
-	$(PYTHON) $(SYNTH_REPORT) --top ard_cookie --margin $(SYNTH_MARGIN) $(SYN_COOKIE_DIR)/synth.log
+	  focus="$(SYN_COOKIE_FOCUS)" $(SYN_UNIT_AIM))
+	$(call syn_unit_report,ard_cookie,$(SYN_COOKIE_DIR))
 	@echo "syn-cookie: log in $(SYN_COOKIE_DIR)/synth.log"
 
 # Unit synthesis of one frame builder. Its requests come from an output's
@@ -75,8 +81,8 @@ SYN_RESP_FOCUS ?= u_tcp_sum.*/D
 .PHONY: syn-resp
 syn-resp:
 	$(call synth_run,ard_resp,$(SYNTH_ROOT)/rtl/ard_resp.f,$(SYN_RESP_SDC),$(SYN_RESP_DIR),\
-	  focus="$(SYN_RESP_FOCUS)")
-	$(PYTHON) $(SYNTH_REPORT) --top ard_resp $(SYN_RESP_DIR)/synth.log
+	  focus="$(SYN_RESP_FOCUS)" $(SYN_UNIT_AIM))
+	$(call syn_unit_report,ard_resp,$(SYN_RESP_DIR))
 	@echo "syn-resp: log in $(SYN_RESP_DIR)/synth.log"
 
 # Unit synthesis of the verdict unit with its frame builders, at full size
@@ -90,6 +96,6 @@ SYN_VERDICT_FOCUS ?= *out_data_reg*/D *meter_reg*/D *a_field_reg*/D
 .PHONY: syn-verdict
 syn-verdict:
 	$(call synth_run,ard_verdict,$(SYNTH_ROOT)/rtl/ard_verdict.f,$(SYN_VERDICT_SDC),$(SYN_VERDICT_DIR),\
-	  define=$(RAM_MACRO_DEFINE) parameter="$(SYN_VERDICT_PARAMS)" focus="$(SYN_VERDICT_FOCUS)")
-	$(PYTHON) $(SYNTH_REPORT) --top ard_verdict $(SYN_VERDICT_DIR)/synth.log
+	  define=$(RAM_MACRO_DEFINE) parameter="$(SYN_VERDICT_PARAMS)" focus="$(SYN_VERDICT_FOCUS)" $(SYN_UNIT_AIM))
+	$(call syn_unit_report,ard_verdict,$(SYN_VERDICT_DIR))
 	@echo "syn-verdict: log in $(SYN_VERDICT_DIR)/synth.log"
