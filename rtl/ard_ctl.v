@@ -13,6 +13,7 @@ module ard_ctl #(
     parameter RFC_T1_DEPTH    = `ARD_T1_DEPTH,
     parameter RFC_T2_DEPTH    = `ARD_T2_DEPTH,
     parameter RFC_T3_DEPTH    = `ARD_T3_DEPTH,
+    parameter OVL_RULES       = `ARD_OVL_RULES,
     parameter CNT_RULES       = `ARD_NUM_RULES
 ) (
     input wire aclk,
@@ -118,7 +119,8 @@ module ard_ctl #(
     input wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_ftab,
     input wire [`ARD_STAT_N*`ARD_STAT_INC_W-1:0] stat_inc_verdict
 );
-  // Rule ids with counters
+  // Overlay slots and rule ids with counters
+  localparam [`ARD_OVL_IDX_W:0] OVL_COUNT = OVL_RULES[`ARD_OVL_IDX_W:0];
   localparam [`ARD_RULE_W-1:0] CNT_COUNT = CNT_RULES[`ARD_RULE_W-1:0];
 
   // Word addresses (byte offset / 4)
@@ -310,6 +312,7 @@ module ard_ctl #(
   reg  [         `ARD_RULE_W-1:0] cnt_rule_reg;
   reg  [                   127:0] cnt_snapshot_reg;
   wire                            cnt_rule_fits;
+  wire                            ovl_slot_fits;
   wire                            cnt_start;
   wire                            cnt_finish;
   reg  [      32*`ARD_STAT_N-1:0] stat_reg;
@@ -362,6 +365,7 @@ module ard_ctl #(
 
   assign timeout_fits = wr_data >= TIMEOUT_MIN && wr_data <= TIMEOUT_MAX;
   assign cnt_rule_fits = wr_data[`ARD_RULE_W-1:0] < CNT_COUNT;
+  assign ovl_slot_fits = {1'b0, wr_data[`ARD_OVL_IDX_W-1:0]} < OVL_COUNT;
 
   always @(*) begin
     wr_done  = 1'b0;
@@ -377,7 +381,8 @@ module ard_ctl #(
         wr_done  = cmd_wr_done;
         wr_error = cmd_wr_error;
       end else if (wr_word == WORD_OVL_CMD) begin
-        wr_done = ovl_finish;
+        wr_done  = !ovl_slot_fits || ovl_finish;
+        wr_error = !ovl_slot_fits;
       end else if (wr_word == WORD_CNT_RULE) begin
         wr_done  = !cnt_rule_fits || cnt_finish;
         wr_error = !cnt_rule_fits;
@@ -626,7 +631,7 @@ module ard_ctl #(
   end
 
   // Run overlay slot commands
-  assign ovl_start  = wr_local && wr_word == WORD_OVL_CMD && !ovl_busy_reg;
+  assign ovl_start  = wr_local && wr_word == WORD_OVL_CMD && ovl_slot_fits && !ovl_busy_reg;
   assign ovl_finish = ovl_busy_reg && ovl_wait_reg == {OVL_WAIT_W{1'b0}};
   assign ovl_wrule  = ovl_data_reg;
 

@@ -519,6 +519,7 @@ module ard_top #(
       .RFC_T1_DEPTH   (RFC_T1_DEPTH),
       .RFC_T2_DEPTH   (RFC_T2_DEPTH),
       .RFC_T3_DEPTH   (RFC_T3_DEPTH),
+      .OVL_RULES      (OVL_RULES),
       .CNT_RULES      (CNT_RULES)
   ) u_ctl (
       .aclk            (aclk),
