@@ -174,7 +174,7 @@ PNR_EQ_UNITS = u_parse0:ard_parse:PORT=0 u_parse1:ard_parse:PORT=1 u_slot:ard_sl
   u_verdict:ard_verdict:$(call reduced_words,CNT_RULES=CNT_RULES) \
   u_ctl:ard_ctl:$(call reduced_words,LBL_L3_DEPTH=LBL_L3_DEPTH LBL_L4_DEPTH=LBL_L4_DEPTH \
     RFC_PORT_DEPTH=RFC_PORT_DEPTH RFC_PROTO_DEPTH=RFC_PROTO_DEPTH RFC_T1_DEPTH=RFC_T1_DEPTH \
-    RFC_T2_DEPTH=RFC_T2_DEPTH RFC_T3_DEPTH=RFC_T3_DEPTH CNT_RULES=CNT_RULES)
+    RFC_T2_DEPTH=RFC_T2_DEPTH RFC_T3_DEPTH=RFC_T3_DEPTH OVL_RULES=OVL_RULES CNT_RULES=CNT_RULES)
 reduced_words = $(subst $(space),$(comma),$(strip $(foreach pair,$(1),\
   $(word 1,$(subst =, ,$(pair)))=$(call reduced_value,$(word 2,$(subst =, ,$(pair)))))))
 empty :=
