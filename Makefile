@@ -64,7 +64,7 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 # Tests run by make test, each a test-NAME target, and those among them that
 # are known to fail. Every known failure has an entry in KNOWN_ISSUES.
 TESTS := prims prims_macros prims_4state
-KNOWN_FAIL :=
+KNOWN_FAIL := tb_reduced_window
 KNOWN_ISSUES := doc/known_issues.rst
 
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(addprefix -I,$(INCLUDE_DIRS))
@@ -312,6 +312,12 @@ test-proxy_dryrun: proxy-dryrun
 $(foreach name,$(TB_TESTS),$(eval test-tb_$(name): tb-$(name)))
 $(foreach name,$(REVIEW_TESTS),$(eval test-review_$(name): tb-review-$(name)))
 $(addprefix result-,$(TOP_TESTS)): tb-build tb-cases tb-review-cases
+
+# Tests of the second testbench build, at the reduced sizes of the layout
+REDUCED_TB_TESTS := $(addprefix tb_,$(foreach pair,$(TB_REDUCED_TESTS),$(word 1,$(subst :, ,$(pair)))))
+TESTS += $(REDUCED_TB_TESTS)
+$(foreach name,$(REDUCED_TB_TESTS),$(eval test-$(name): $(patsubst tb_%,tb-%,$(name))))
+$(addprefix result-,$(REDUCED_TB_TESTS)): tb-reduced-build tb-cases
 
 # Write the parser's frames once, before the two tests that read them run
 # side by side, because writing them starts by clearing their folder

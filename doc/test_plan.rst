@@ -139,6 +139,20 @@ Tests
        query wait behind it. A window write in cycle 1 must be taken at
        once, no completion may appear, and only records of packets sent
        after the reset may come out
+   * - ``reduced_window``
+     - A second build of the top-level testbench with the table sizes of
+       the layout (``REDUCED_PARAMS``), whose model has the same flow-table
+       size and shorter init sweeps. On every table of the shadow bank the
+       last entry is written and read back, while a write of two entries
+       from the last, a write or read one past the end are refused and a
+       sentinel in entry 0 stays. T1 goes through the same steps first,
+       with the values of the known fault. An overlay rule written at index
+       17 must read back at slot 1, and the counters at 63 and 64 must
+       behave as at 4,351 and 4,352 of the full size. A policy of four
+       rules with wildcard addresses, whose indices all fit 16 entries,
+       then classifies 30 ICMP echo replies and protocol-0 packets
+   * - ``reduced_smoke``
+     - The ``smoke`` test on the same build
    * - ``bigframe``
      - On each port a frame of just over 16 MiB to an allow rule and one
        to a deny rule, amid ordinary frames on both ports, then frames of

@@ -61,7 +61,7 @@ $(TB_SO): $(TB_SO_OBJ)
 # Traffic captures, written by the generators at build time
 TB_CASE_SCRIPTS := $(addprefix $(TB_CASE_DIR)/,flows.py handshake.py rate.py \
   random_keys.py flood.py ageing.py overrun.py cntsweep.py bigframe.py \
-  proxy.py proxy_load.py)
+  proxy.py proxy_load.py reduced.py)
 TB_CASE_STAMPS := $(patsubst $(TB_CASE_DIR)/%.py,$(TB_GEN)/%.done,$(TB_CASE_SCRIPTS))
 
 # The proxy captures share the frame builder of proxycase.py
@@ -161,3 +161,57 @@ tb-rate-full: $(TB_SIM) $(TB_SO) tb-cases
 tb-proxy-mix-full: $(TB_SIM) $(TB_SO) tb-cases
 	@echo "tb proxy_mix_full: running with seed $(TB_SEED)"
 	$(TB_SIM) +test=proxy_mix_full $(TB_RUN_FLAGS) 2>&1 | tee $(TB_BUILD)/proxy_mix_full.log
+
+# Second testbench build at the reduced sizes of the layout flow, with the
+# model built for its flow table and started with its shorter init sweeps.
+# It is plain even in coverage runs and compiled without optimization,
+# because its tests run for a few thousand cycles.
+TB_REDUCED_BUILD := $(BUILD)/tb-reduced
+TB_REDUCED_SIM_DIR := $(TB_REDUCED_BUILD)/sim
+TB_REDUCED_SIM := $(TB_REDUCED_SIM_DIR)/Vtb_top
+TB_REDUCED_SIZES := $(TB_REDUCED_BUILD)/sizes/ard_model_sizes.h
+TB_REDUCED_SO := $(TB_REDUCED_BUILD)/lib/libtbc.so
+TB_REDUCED_SO_OBJ := $(patsubst %.c,$(TB_REDUCED_BUILD)/lib/%.o,$(notdir $(TB_SO_SRC)))
+TB_REDUCED_VERILATOR_FLAGS := $(subst $(COV_VFLAGS),,$(VERILATOR_TEST_FLAGS)) \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 +define+TB_SIZED $(REDUCED_G_FLAGS)
+reduced_size = $(patsubst $(1)=%,%,$(filter $(1)=%,$(REDUCED_PARAMS)))
+TB_REDUCED_RUN_FLAGS = $(TB_RUN_FLAGS) \
+  +init_done_cycle=$(call reduced_size,CNT_RULES) \
+  +scan_start_cycle=$(call reduced_size,FT_BUCKETS)
+
+# Tests of the reduced build, as target:test pairs
+TB_REDUCED_TESTS := reduced_window:reduced_window reduced_smoke:smoke
+
+.PHONY: tb-reduced-build $(addprefix tb-,$(foreach pair,$(TB_REDUCED_TESTS),$(word 1,$(subst :, ,$(pair)))))
+
+$(TB_REDUCED_SIZES): Makefile
+	@mkdir -p $(@D)
+	printf '#undef ARD_FT_BUCKETS\n#define ARD_FT_BUCKETS %s\n#undef ARD_FT_WAYS\n#define ARD_FT_WAYS %s\n' \
+	  $(call reduced_size,FT_BUCKETS) $(call reduced_size,FT_WAYS) > $@
+
+$(TB_REDUCED_BUILD)/lib/%.o: %.c $(TB_C_HDR) $(TB_REDUCED_SIZES)
+	@mkdir -p $(@D)
+	$(TB_CC) $(TB_CFLAGS) -I$(dir $(TB_REDUCED_SIZES)) -fPIC -c -o $@ $<
+
+$(TB_REDUCED_SO): $(TB_REDUCED_SO_OBJ)
+	$(TB_CC) -shared -o $@ $^ -lm
+
+$(TB_REDUCED_SIM): $(TB_SV) $(TB_RTL) $(TB_LIST) Makefile | $(TB_REDUCED_SO)
+	@$(call check_files,$(TB_LIST))
+	@mkdir -p $(TB_REDUCED_SIM_DIR)
+	@echo "tb: building the testbench at the reduced sizes ($(REDUCED_PARAMS))"
+	$(VERILATOR) $(TB_REDUCED_VERILATOR_FLAGS) $(TB_DUT_FLAGS) --top-module tb_top \
+	  $(VERILATOR_WAIVERS) -f $(TB_LIST) $(TB_DUT_SVA) \
+	  $(abspath $(TB_REDUCED_SO)) -LDFLAGS -Wl,-rpath,$(abspath $(dir $(TB_REDUCED_SO))) \
+	  --Mdir $(TB_REDUCED_SIM_DIR) -o Vtb_top > $(TB_REDUCED_SIM_DIR)/build.log 2>&1 \
+	  || $(call build_failure,$(TB_REDUCED_SIM_DIR)/build.log)
+
+tb-reduced-build: $(TB_REDUCED_SIM) $(TB_REDUCED_SO)
+
+define tb_reduced_rule
+tb-$(1): $(TB_REDUCED_SIM) $(TB_REDUCED_SO) tb-cases
+	@echo "tb $(1): running +test=$(2) at the reduced sizes with seed $(TB_SEED)"
+	$(TB_REDUCED_SIM) +test=$(2) $(TB_REDUCED_RUN_FLAGS) 2>&1 | tee $(TB_REDUCED_BUILD)/$(1).log
+endef
+
+$(foreach pair,$(TB_REDUCED_TESTS),$(eval $(call tb_reduced_rule,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))

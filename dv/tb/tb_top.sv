@@ -1,6 +1,21 @@
 // Top-level testbench
 
-module tb_top;
+`include "ard_defs.vh"
+
+module tb_top #(
+    // Table sizes of the design, full by default
+    parameter int FT_BUCKETS      = `ARD_FT_BUCKETS,
+    parameter int FT_WAYS         = `ARD_FT_WAYS,
+    parameter int LBL_L3_DEPTH    = `ARD_LBL_L3_NODES,
+    parameter int LBL_L4_DEPTH    = `ARD_LBL_L4_NODES,
+    parameter int RFC_PORT_DEPTH  = `ARD_PH0_PORT_DEPTH,
+    parameter int RFC_PROTO_DEPTH = `ARD_PH0_PROTO_DEPTH,
+    parameter int RFC_T1_DEPTH    = `ARD_T1_DEPTH,
+    parameter int RFC_T2_DEPTH    = `ARD_T2_DEPTH,
+    parameter int RFC_T3_DEPTH    = `ARD_T3_DEPTH,
+    parameter int OVL_RULES       = `ARD_OVL_RULES,
+    parameter int CNT_RULES       = `ARD_NUM_RULES
+);
   import tb_pkg::*;
 
   // Half a cycle per time unit, since the checks count cycles
@@ -23,7 +38,25 @@ module tb_top;
   assign m_axis0.tready = 1'b0;
   assign m_axis1.tready = 1'b0;
 
-  ard_top dut (
+  // Hand the sizes over in a sized build only, because the netlist of the
+  // top that the same testbench runs has no parameters
+  ard_top
+`ifdef TB_SIZED
+  #(
+      .FT_BUCKETS     (FT_BUCKETS),
+      .FT_WAYS        (FT_WAYS),
+      .LBL_L3_DEPTH   (LBL_L3_DEPTH),
+      .LBL_L4_DEPTH   (LBL_L4_DEPTH),
+      .RFC_PORT_DEPTH (RFC_PORT_DEPTH),
+      .RFC_PROTO_DEPTH(RFC_PROTO_DEPTH),
+      .RFC_T1_DEPTH   (RFC_T1_DEPTH),
+      .RFC_T2_DEPTH   (RFC_T2_DEPTH),
+      .RFC_T3_DEPTH   (RFC_T3_DEPTH),
+      .OVL_RULES      (OVL_RULES),
+      .CNT_RULES      (CNT_RULES)
+  )
+`endif
+  dut (
       .aclk             (aclk),
       .aresetn          (aresetn),
       .s_axis0_tdata    (s_axis0.tdata),
