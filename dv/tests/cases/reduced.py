@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
-"""ICMP echo replies and protocol-0 packets whose table indices all fall
-inside the reduced RFC tables (ports and identifiers below 16)."""
+"""Traffic for the reduced RFC tables."""
 
 from scapy.all import ICMP, Raw
 
 from tbcase import DEFAULT, DENY_RULE, FWD_RULE, FWD_STATELESS, ether
 from tbcase import frame_bytes, ip_layer, output_dir, write_pcap
 
-# Source, destination, echo identifier (None for protocol 0), reason
+# Source, destination, echo identifier (None for protocol 0) and reason.
+# Only ICMP echo replies and protocol 0 are sent, with identifiers below
+# 16, because their phase-0 indices then fit tables of 16 entries.
 PACKETS = [
     ("10.1.0.1", "10.2.0.1", 2, DENY_RULE),
     ("10.2.0.1", "10.1.0.1", 9, FWD_RULE),
