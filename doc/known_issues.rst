@@ -15,10 +15,9 @@ Failing tests
 addresses, overlay indices and counter ids against the full sizes. At
 seed 1 every table of 16 entries accepts a write of two entries from
 entry 15 and a write and a read of entry 16, so entry 15 of T1 reads
-0x2222 after the refused write. An overlay rule written at index 17 is
-not found at slot 1, and the packets that it should deny are forwarded
-under the RFC rules. CNT_RULE accepts 64 and CNT_CLEAR of rule 64
-completes with DONE, where BAD_CMD is expected.
+0x2222 after the refused write. An overlay write and read at index 17 are
+answered OKAY, where SLVERR is expected. CNT_RULE accepts 64 and CNT_CLEAR
+of rule 64 completes with DONE, where BAD_CMD is expected.
 
 Bounded flow-table proofs
 -------------------------

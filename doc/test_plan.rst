@@ -146,8 +146,9 @@ Tests
        last entry is written and read back, while a write of two entries
        from the last, a write or read one past the end are refused and a
        sentinel in entry 0 stays. T1 goes through the same steps first,
-       with the values of the known fault. An overlay rule written at index
-       17 must read back at slot 1, and the counters at 63 and 64 must
+       with the values of the known fault. An overlay write and read at
+       index 17 must be refused, leaving the staging words and slot 1,
+       before slot 1 takes a rule, and the counters at 63 and 64 must
        behave as at 4,351 and 4,352 of the full size. A policy of four
        rules with wildcard addresses, whose indices all fit 16 entries,
        then classifies 30 ICMP echo replies and protocol-0 packets

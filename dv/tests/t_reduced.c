@@ -312,10 +312,13 @@ static void stage_policy(void)
     ard_tables_free(&tables);
 }
 
-/* Overlay index 17 keeps its low bits and lands in slot 1 */
+/* An overlay command past the reduced rules is refused and changes
+ * nothing, then slot 1 takes the rule */
 static void check_overlay(void)
 {
+    const unsigned slot = OVERLAY_INDEX % REDUCED_OVL_RULES;
     ard_ovl_rule rule;
+    uint32_t word;
 
     memset(&rule, 0, sizeof rule);
     rule.valid = 1;
@@ -327,17 +330,38 @@ static void check_overlay(void)
     rule.rule.proto = ARD_PROTO_ICMP;
     rule.rule.action = ARD_ACT_DENY;
 
-    tb_info("overlay write at index %u, read at %u", OVERLAY_INDEX,
-            OVERLAY_INDEX % REDUCED_OVL_RULES);
-    tb_expect_same("overlay write",
-                   ard_ovl_set(tb_rtl(), OVERLAY_INDEX, &rule),
-                   ard_ovl_set(tb_mdl(), OVERLAY_INDEX % REDUCED_OVL_RULES,
-                               &rule));
+    /* Refused write and read at index 17 */
+    tb_info("overlay write and read at index %u, both refused", OVERLAY_INDEX);
+    tb_expect_u32("overlay write past the rules",
+                  (uint32_t)ard_ovl_set(tb_rtl(), OVERLAY_INDEX, &rule),
+                  (uint32_t)ARD_E_REFUSED);
+    for (unsigned j = 0; j < ARD_OVL_DATA_WORDS; j++) {
+        tb_reg_write(ARD_REG_OVL_DATA(j), STAGED_PATTERN + j);
+    }
+    tb_expect_u32("overlay read past the rules",
+                  (uint32_t)tb_reg_write(ARD_REG_OVL_CMD,
+                                         OVERLAY_INDEX | ARD_OVL_CMD_READ),
+                  TB_RESP_SLVERR);
+    for (unsigned j = 0; j < ARD_OVL_DATA_WORDS; j++) {
+        tb_reg_read(ARD_REG_OVL_DATA(j), &word);
+        tb_expect_u32("OVL_DATA after the refused read", word,
+                      STAGED_PATTERN + j);
+    }
+
+    /* Slot 1 untouched, then written and read back */
+    tb_expect_u32("read of slot 1",
+                  (uint32_t)tb_reg_write(ARD_REG_OVL_CMD,
+                                         slot | ARD_OVL_CMD_READ),
+                  TB_RESP_OKAY);
+    tb_reg_read(ARD_REG_OVL_DATA(ARD_OVL_DATA_WORDS - 1), &word);
+    tb_expect_u32("VALID of slot 1 after the refused write", word >> 31, 0);
+    tb_info("overlay write and read at slot %u", slot);
+    tb_expect_same("overlay write", ard_ovl_set(tb_rtl(), slot, &rule),
+                   ard_ovl_set(tb_mdl(), slot, &rule));
     for (unsigned j = 0; j < ARD_OVL_DATA_WORDS; j++) {
         tb_write_both(ARD_REG_OVL_DATA(j), 0);
     }
-    tb_write_both(ARD_REG_OVL_CMD,
-                  (OVERLAY_INDEX % REDUCED_OVL_RULES) | ARD_OVL_CMD_READ);
+    tb_write_both(ARD_REG_OVL_CMD, slot | ARD_OVL_CMD_READ);
     for (unsigned j = 0; j < ARD_OVL_DATA_WORDS; j++) {
         tb_check_reg("OVL_DATA of slot 1", ARD_REG_OVL_DATA(j), ~0u);
     }
