@@ -1550,7 +1550,7 @@ response.
      - OVL_CMD
      - WO
      -
-     - [7:0] slot, [8] 0 sets the staged rule, 1 reads the slot into the staging words (a slot never written reads back with VALID 0 and its other fields undefined)
+     - [7:0] slot, [8] 0 sets the staged rule, 1 reads the slot into the staging words (a slot never written reads back with VALID 0 and its other fields undefined); in a build with fewer overlay rules, a slot at or above their count is refused and nothing changes
    * - 0x300 + 4j
      - CMD_DATA[j], j = 0 to 12
      - RW

@@ -127,10 +127,12 @@ sequence.
 The reduced sizes of `make pnr` are a flow table of 32 buckets by 2
 ways, label levels 3 and 4 of 16 nodes, RFC tables of 16 entries, 16
 overlay rules and 64 rule counters (`REDUCED_PARAMS` in the Makefile).
-At these sizes the table window refuses entries past each smaller table,
-the counter commands refuse rule ids at or above the counter count, each
-table index that classification forms and each 10-bit bucket field keeps
-its low bits, and only rule ids below the counter count are counted.
+At these sizes the table window refuses entries past each smaller
+table, OVL_CMD refuses slots at or above the overlay rule count, and the
+counter commands refuse rule ids at or above the counter count. Each
+table index that classification forms and each 10-bit bucket field
+keeps its low bits, and only rule ids below the counter count are
+counted.
 Synthesis and layout keep the twelve unit instances as modules, so that
 the routed netlist can be proved equal to its RTL unit by unit. The
 reduced top still holds about 829,000 cells in synthesis, because the
