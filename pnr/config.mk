@@ -63,8 +63,10 @@ export SETUP_SLACK_MARGIN = 0
 
 # Time the paths from aresetn from the clock tree on. The hook of each step
 # from there runs this script, which takes the reset's false path out of the
-# constraints once placement has buffered the reset net.
+# constraints once placement has buffered the reset net, and reads the
+# constraints of the paths from aresetn to the outputs.
 export PNR_RESET_TCL = $(PNR_DIR)/reset_paths.tcl
+export PNR_RESET_SDC = $(PNR_ROOT)/syn/ard_top_reset.sdc
 
 # Record the sign-off figures at the end
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl

@@ -64,8 +64,9 @@ set_load 5 [concat $stream_ready $stream_out $log_out $axil_out [get_ports irq]]
 # is not buffered before placement. Synthesis and the layout steps up to
 # placement therefore time data pins only, and the paths from aresetn are
 # false here. The layout removes this exception at the clock tree step,
-# once placement has buffered the net, and signs off with every path from
-# aresetn timed at both corners.
+# once placement has buffered the net, reads the constraints of the paths
+# from aresetn to the outputs (ard_top_reset.sdc beside this file), and
+# signs off with every path from aresetn timed at both corners.
 set_input_delay -clock aclk_virtual -max 550 [get_ports aresetn]
 set_input_delay -clock aclk_virtual -min 50 [get_ports aresetn]
 set_false_path -from [get_ports aresetn]
