@@ -90,7 +90,7 @@ PNR_FLOW_SETTINGS = $(PNR_ALIGN_SETTINGS) POST_DETAIL_ROUTE_TCL=$(PNR_ROUTED_HOO
 pnr-flow: pnr-synth
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "pnr-flow: FLOW_HOME is not set"; exit 1; }
 	@for file in $(PNR_ALIGN_HOOK) $(PNR_POST_PLACE_HOOK) $(PNR_KEEP_HOOK) $(PNR_ROUTED_HOOK) \
-	    $(PNR_ROOT)/pnr/reset_paths.tcl; do \
+	    $(PNR_ROOT)/pnr/reset_paths.tcl $(PNR_ROOT)/syn/ard_top_reset.sdc; do \
 	  test -f $$file || { echo "pnr-flow: missing $$file"; exit 1; }; done
 	@command -v $(LAYPNR) > /dev/null || { echo "pnr-flow: missing $(LAYPNR)"; exit 1; }
 	@rm -rf $(PNR_BUILD)/flow && mkdir -p $(PNR_BUILD)/flow
