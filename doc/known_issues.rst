@@ -11,13 +11,7 @@ in ``KNOWN_FAIL`` in the Makefile, and gives the reason.
 Failing tests
 -------------
 
-``tb_reduced_window`` fails because the reduced build checks table
-addresses, overlay indices and counter ids against the full sizes. At
-seed 1 every table of 16 entries accepts a write of two entries from
-entry 15 and a write and a read of entry 16, so entry 15 of T1 reads
-0x2222 after the refused write. An overlay write and read at index 17 are
-answered OKAY, where SLVERR is expected. CNT_RULE accepts 64 and CNT_CLEAR
-of rule 64 completes with DONE, where BAD_CMD is expected.
+No test is known to fail.
 
 Bounded flow-table proofs
 -------------------------
