@@ -1,6 +1,7 @@
 // Time base and sweep tracking checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 // The checker reads single fields of wide words, so unused bits are expected
 // verilator lint_off UNUSEDSIGNAL
@@ -46,8 +47,11 @@ module ard_age_chk #(
   assert property (@(posedge aclk) !aresetn || now_us == 32'(cycles / `ARD_TICK_CYCLES))
   else $error("ard_age: now_us %0d at cycle %0d", now_us, cycles);
 
+  // Cycles since reset
+  int unsigned since_reset;
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, 1)
+
   // Values of the cycle before
-  logic                     was_running;
   logic                     was_scan_take;
   logic [`ARD_FT_BKT_W-1:0] was_scan_index;
   logic                     was_flush_op;
@@ -60,7 +64,6 @@ module ard_age_chk #(
   bit                       flush_loaded;
 
   always_ff @(posedge aclk) begin
-    was_running    <= aresetn;
     was_scan_take  <= scan_take;
     was_scan_index <= scan_index;
     was_flush_op   <= flush_op;
@@ -76,22 +79,22 @@ module ard_age_chk #(
 
   // Scanner index moves by one per scan take
   a_scan_step :
-  assert property (@(posedge aclk) !aresetn || !was_running || !was_scan_take ||
+  assert property (@(posedge aclk) !aresetn || since_reset == 0 || !was_scan_take ||
                    int'(scan_index) == next_index)
   else $error("ard_age: scanner index did not advance by one");
 
   a_scan_hold :
-  assert property (@(posedge aclk) !aresetn || !was_running || was_scan_take ||
+  assert property (@(posedge aclk) !aresetn || since_reset == 0 || was_scan_take ||
                    scan_index == was_scan_index)
   else $error("ard_age: scanner index moved without a scan take");
 
   // Flush stamps follow the flush slot
   a_flush_load :
-  assert property (@(posedge aclk) !aresetn || !was_running || !was_flush_op || flush_loaded)
+  assert property (@(posedge aclk) !aresetn || since_reset == 0 || !was_flush_op || flush_loaded)
   else $error("ard_age: flush stamps not loaded from the flush slot");
 
   a_flush_hold :
-  assert property (@(posedge aclk) !aresetn || !was_running || was_flush_op || flush_kept)
+  assert property (@(posedge aclk) !aresetn || since_reset == 0 || was_flush_op || flush_kept)
   else $error("ard_age: flush stamps changed outside a flush slot");
 
   // Reference of the sweep that follows a flush or a revalidating commit
@@ -151,7 +154,7 @@ module ard_age_chk #(
 
   a_reval_idle :
   assert property (@(posedge aclk) !aresetn || reval_model_busy || reval_start ||
-                   was_model_busy || !reval_busy)
+                   (since_reset >= 1 && was_model_busy) || !reval_busy)
   else $error("ard_age: reval_busy high without a revalidation sweep");
 
 endmodule

@@ -1,6 +1,7 @@
 // SYN cookie checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 // The checker reads single fields of wide words, so unused bits are expected
 // verilator lint_off UNUSEDSIGNAL
@@ -41,12 +42,8 @@ module ard_cookie_chk (
   end
 
   // Cycles since reset, saturating once the delay line is full
-  int unsigned cycles;
-
-  always_ff @(posedge aclk) begin
-    if (!aresetn) cycles <= 0;
-    else if (cycles <= LAT) cycles <= cycles + 1;
-  end
+  int unsigned since_reset;
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, LAT)
 
   // Entry k holds the slot cycle of k cycles ago
   logic                  valid_history [1:LAT];
@@ -111,7 +108,7 @@ module ard_cookie_chk (
 
   // Fixed latency
   a_latency :
-  assert property (@(posedge aclk) !aresetn || cycles < LAT || ck_valid == valid_history[LAT])
+  assert property (@(posedge aclk) !aresetn || since_reset < LAT || ck_valid == valid_history[LAT])
   else
     $error(
         "ard_cookie: ck_valid %0b, op_valid %0b %0d cycles before",
@@ -122,33 +119,33 @@ module ard_cookie_chk (
 
   // KEYED is the key status of the slot cycle
   a_keyed :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || cycles <= LAT ||
+  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT ||
                    keyed == (slot_status[1:0] != 2'b00))
   else $error("ard_cookie: KEYED %0b with key status %b at the slot", keyed, slot_status);
 
   // OK only for an ACK whose named slot held a key
   a_ok_keyed :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || cycles <= LAT || !ok ||
+  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT || !ok ||
                    (!syn_mode && slot_status[{1'b0, cookie_slot}]))
   else $error("ard_cookie: OK without a key in slot %0d or for a SYN", cookie_slot);
 
   // An ACK reports its cookie, ACK - 1
   a_ack_cookie :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || cycles <= LAT || syn_mode || cookie ==
+  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT || syn_mode || cookie ==
   `ARD_KEY_ACK(op_key)
   - 32'd1)
   else $error("ard_cookie: cookie %h for an ACK of %h", cookie, `ARD_KEY_ACK(op_key));
 
   // A SYN's cookie names the current key and step
   a_syn_fields :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || cycles <= LAT || !syn_mode ||
+  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT || !syn_mode ||
                    (cookie_slot == slot_status[2] &&
                     cookie[`ARD_CK_TIME_LSB+:2] == now_history[LAT][STEP_LSB+:2]))
   else $error("ard_cookie: SYN cookie %h names another key or step", cookie);
 
   // MSS and window scale come from the cookie
   a_mss :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || cycles <= LAT ||
+  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT ||
                    mss == slot_class[16*mssc+:16])
   else $error("ard_cookie: MSS %0d for class %0d", mss, mssc);
 
@@ -161,7 +158,8 @@ module ard_cookie_chk (
   cover property (@(posedge aclk) aresetn && ck_valid && ok);
 
   c_ok_previous_key :
-  cover property (@(posedge aclk) aresetn && ck_valid && ok && cookie_slot != slot_status[2]);
+  cover property (@(posedge aclk)
+      aresetn && since_reset >= LAT && ck_valid && ok && cookie_slot != slot_status[2]);
 
   c_both_keys :
   cover property (@(posedge aclk) aresetn && key_status[1:0] == 2'b11);

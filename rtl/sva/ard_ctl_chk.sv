@@ -1,6 +1,7 @@
 // Control block checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 module ard_ctl_chk (
     input logic aclk,
@@ -101,6 +102,10 @@ module ard_ctl_chk (
           int'(flush_done);
     end
   end
+
+  // Cycles since reset, for the properties that read the cycle before
+  int unsigned since_reset;
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, 1)
 
   // Nothing is offered during reset
   a_reset_quiet :
@@ -210,7 +215,8 @@ module ard_ctl_chk (
   else $error("ard_ctl: table write to the active bank %0d", epoch);
 
   a_tbl_write_start :
-  assert property (@(posedge aclk) disable iff (!aresetn) tbl_req && tbl_we && !$past(
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      since_reset >= 1 && tbl_req && tbl_we && !$past(
       tbl_req
   ) |-> !$past(
       commit_pending
@@ -219,15 +225,21 @@ module ard_ctl_chk (
 
   // Epoch flips only inside a commit, onto a valid bank, with no write open
   a_flip_pending :
-  assert property (@(posedge aclk) disable iff (!aresetn) $changed(epoch) |-> $past(commit_pending))
+  assert property (@(posedge aclk) disable iff (!aresetn) since_reset >= 1 && $changed(
+      epoch
+  ) |-> $past(
+      commit_pending
+  ))
   else $error("ard_ctl: epoch flipped without COMMIT_PENDING");
 
   a_flip_valid :
-  assert property (@(posedge aclk) disable iff (!aresetn) $changed(epoch) |-> policy_valid[epoch])
+  assert property (@(posedge aclk) disable iff (!aresetn) since_reset >= 1 && $changed(
+      epoch
+  ) |-> policy_valid[epoch])
   else $error("ard_ctl: epoch flipped to a bank without a policy");
 
   a_flip_no_write :
-  assert property (@(posedge aclk) disable iff (!aresetn) $changed(
+  assert property (@(posedge aclk) disable iff (!aresetn) since_reset >= 1 && $changed(
       epoch
   ) |-> !$past(
       tbl_req && tbl_we
@@ -235,7 +247,10 @@ module ard_ctl_chk (
   else $error("ard_ctl: epoch flipped with a table write open");
 
   a_reval_at_flip :
-  assert property (@(posedge aclk) disable iff (!aresetn) reval_start |-> $changed(epoch))
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      reval_start |-> since_reset >= 1 && $changed(
+      epoch
+  ))
   else $error("ard_ctl: revalidation started outside a flip");
 
   // Overlay writes are single pulses
@@ -322,10 +337,8 @@ module ard_ctl_chk (
   localparam logic [9:0] WORD_STAT = 10'h100;
 
   logic [32*`ARD_STAT_N-1:0] stat_expect;
-  logic                      stat_expect_valid;
 
   always @(posedge aclk) begin
-    stat_expect_valid <= aresetn;
     for (int index = 0; index < `ARD_STAT_N; index++) begin
       stat_expect[32*index+:32] <=
           (wr_commit && wr_word == WORD_STAT + 10'(index) ? 32'd0 : stat_value[32*index+:32]) +
@@ -337,7 +350,7 @@ module ard_ctl_chk (
 
   a_stat_count :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      stat_expect_valid |-> stat_value == stat_expect)
+      since_reset >= 1 |-> stat_value == stat_expect)
   else $error("ard_ctl: a statistic differs from the sum of its increments");
 
   // Coverage
@@ -349,6 +362,6 @@ module ard_ctl_chk (
       commit_pending && s_axil_bvalid && s_axil_bresp == 2'b10);
 
   c_flip :
-  cover property (@(posedge aclk) disable iff (!aresetn) $changed(epoch));
+  cover property (@(posedge aclk) disable iff (!aresetn) since_reset >= 1 && $changed(epoch));
 
 endmodule

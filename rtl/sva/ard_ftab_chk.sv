@@ -1,6 +1,7 @@
 // Flow table checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 // The checker reads single fields of wide words, so unused bits are expected
 // verilator lint_off UNUSEDSIGNAL
@@ -134,8 +135,12 @@ module ard_ftab_chk #(
   // REMOVE counts every cleared entry when the write's operation leaves
   localparam int REMOVE_LAG = LAT - UPD_STAGE - 1;
 
+  int unsigned since_reset;
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, REMOVE_LAG)
+
   a_remove_count :
-  assert property (@(posedge aclk) disable iff (!aresetn) 8'(remove_inc) == $past(
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      since_reset < REMOVE_LAG || 8'(remove_inc) == $past(
       cleared_now, REMOVE_LAG
   ))
   else

@@ -1,6 +1,7 @@
 // Canonical key and bucket hash checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 // The checker reads single fields of wide words, so unused bits are expected
 // verilator lint_off UNUSEDSIGNAL
@@ -104,12 +105,8 @@ module ard_hash_chk (
           {4{scan_bucket}} : {mix1[16+:BKT_W], mix1[0+:BKT_W], mix0[16+:BKT_W], mix0[0+:BKT_W]};
 
   // Cycles since reset, saturating once the delay line is full
-  int unsigned cycles;
-
-  always_ff @(posedge aclk) begin
-    if (!aresetn) cycles <= 0;
-    else if (cycles <= LAT) cycles <= cycles + 1;
-  end
+  int unsigned since_reset;
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, LAT)
 
   // Entry k holds the operation of k cycles ago
   logic                  valid_history[1:LAT];
@@ -126,7 +123,7 @@ module ard_hash_chk (
 
   // Fixed latency, operation unchanged
   a_latency :
-  assert property (@(posedge aclk) !aresetn || cycles < LAT || hop_valid == valid_history[LAT])
+  assert property (@(posedge aclk) !aresetn || since_reset < LAT || hop_valid == valid_history[LAT])
   else
     $error(
         "ard_hash: hop_valid %0b, op_valid %0b %0d cycles before",
@@ -136,7 +133,8 @@ module ard_hash_chk (
     );
 
   a_operation :
-  assert property (@(posedge aclk) !aresetn || !hop_valid || hop_data == data_history[LAT])
+  assert property (@(posedge aclk) !aresetn || !hop_valid || since_reset < LAT ||
+                   hop_data == data_history[LAT])
   else $error("ard_hash: operation changed on its way");
 
   // Lower endpoint first, side set when the source is the higher one
@@ -150,7 +148,7 @@ module ard_hash_chk (
 
   // Bucket indices against the byte-serial reference, or the scanner index
   a_index :
-  assert property (@(posedge aclk) !aresetn || !hop_valid || cycles <= LAT ||
+  assert property (@(posedge aclk) !aresetn || !hop_valid || since_reset < 2 ||
                    hop_index == expect_index)
   else $error("ard_hash: bucket indices %h, expected %h", hop_index, expect_index);
 

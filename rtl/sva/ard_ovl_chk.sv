@@ -1,6 +1,7 @@
 // Overlay checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 module ard_ovl_chk (
     input logic aclk,
@@ -20,7 +21,7 @@ module ard_ovl_chk (
   logic                          match;
   logic        [ `ARD_ACT_W-1:0] act;
   logic        [`ARD_RULE_W-1:0] rule;
-  int unsigned                   cycles_out_of_reset;
+  int unsigned                   since_reset;
   logic        [ `ARD_CLS_LAT:1] op_valid_history;
 
   assign match = cls_data[`ARD_CLS_MATCH_LSB];
@@ -32,29 +33,24 @@ module ard_ovl_chk (
     op_valid_history <= {op_valid_history[`ARD_CLS_LAT-1:1], op_valid};
   end
 
-  always @(posedge aclk) begin
-    if (!aresetn) begin
-      cycles_out_of_reset <= 0;
-    end else if (cycles_out_of_reset < `ARD_CLS_LAT) begin
-      cycles_out_of_reset <= cycles_out_of_reset + 1;
-    end
-  end
+  // Cycles since reset
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, `ARD_CLS_LAT)
 
   // Latencies
   a_cls_latency :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_out_of_reset >= `ARD_CLS_LAT |-> cls_valid == op_valid_history[`ARD_CLS_LAT])
+      since_reset >= `ARD_CLS_LAT |-> cls_valid == op_valid_history[`ARD_CLS_LAT])
   else $error("ard_ovl: cls_valid is not op_valid delayed by %0d cycles", `ARD_CLS_LAT);
 
   a_rfc_latency :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_out_of_reset >= `ARD_RFC_LAT && rfc_valid |-> op_valid_history[`ARD_RFC_LAT])
+      since_reset >= `ARD_RFC_LAT && rfc_valid |-> op_valid_history[`ARD_RFC_LAT])
   else $error("ard_ovl: RFC result without an operation %0d cycles earlier", `ARD_RFC_LAT);
 
   // Result words
   a_no_match :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cls_valid && !match |-> rule == `ARD_RULE_NONE && act == $past(
+      since_reset >= 2 && cls_valid && !match |-> rule == `ARD_RULE_NONE && act == $past(
       default_action
   ) && !$past(
       rfc_valid && rfc_match, 2
@@ -68,7 +64,7 @@ module ard_ovl_chk (
 
   a_rfc_winner :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cls_valid && match && rule < `ARD_RFC_RULES |-> $past(
+      since_reset >= 2 && cls_valid && match && rule < `ARD_RFC_RULES |-> $past(
       rfc_valid && rfc_match, 2
   ) && rule == {1'b0, $past(
       rfc_rule, 2
@@ -80,7 +76,7 @@ module ard_ovl_chk (
   // Coverage
   c_overlay_wins :
   cover property (@(posedge aclk) disable iff (!aresetn)
-      cls_valid && match && rule >= `ARD_OVL_BASE && $past(
+      since_reset >= 2 && cls_valid && match && rule >= `ARD_OVL_BASE && $past(
       rfc_valid && rfc_match, 2
   ));
 

@@ -1,6 +1,7 @@
 // RFC unit checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 module ard_rfc_chk #(
     parameter int SERVE_MAX = 4
@@ -48,25 +49,22 @@ module ard_rfc_chk #(
   logic [`ARD_TBL_DATA_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] last_request;
   logic [1:0] stamp;
   logic [1:0] stamp_history[1:HISTORY];
-  int unsigned cycles_in_reset_free;
+  int unsigned since_reset;
 
   assign op_packet = op_valid && `ARD_OPB_KIND(op_data) == `ARD_OP_PKT;
   assign owned = tbl_id >= `ARD_T_PH0_SPORT && tbl_id <= `ARD_T_BANKREG;
   assign request = {tbl_we, tbl_bank, tbl_id, tbl_addr, tbl_wdata};
   assign stamp = {op_packet && `ARD_OPB_EPOCH(op_data), op_packet && !`ARD_OPB_EPOCH(op_data)};
 
-  // Keep the last request and each cycle's packet stamp, and count cycles since reset so that
-  // history checks start clean
+  // Keep the last request and each cycle's packet stamp
   always_ff @(posedge aclk) begin
     last_request <= request;
     stamp_history[1] <= stamp;
     for (int age = 2; age <= HISTORY; age++) stamp_history[age] <= stamp_history[age-1];
-    if (!aresetn) begin
-      cycles_in_reset_free <= 0;
-    end else if (cycles_in_reset_free < HISTORY) begin
-      cycles_in_reset_free <= cycles_in_reset_free + 1;
-    end
   end
+
+  // Cycles since reset
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, HISTORY)
 
   // Table port handshake
   ack_only_while_req :
@@ -94,13 +92,13 @@ module ard_rfc_chk #(
   // Labels arrive for exactly the packets in flight
   label_alignment :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= LABEL_LATENCY |-> lbl_valid == |stamp_history[LABEL_LATENCY])
+      since_reset >= LABEL_LATENCY |-> lbl_valid == |stamp_history[LABEL_LATENCY])
   else $error("rfc: lbl_valid out of step with the packets");
 
   // One result per packet at the fixed latency
   result_latency :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= LATENCY |-> rfc_valid == |stamp_history[LATENCY])
+      since_reset >= LATENCY |-> rfc_valid == |stamp_history[LATENCY])
   else $error("rfc: rfc_valid does not follow a packet by %0d cycles", LATENCY);
 
   match_only_when_valid :
@@ -110,32 +108,32 @@ module ard_rfc_chk #(
   // Every table reads the bank stamped on its packet, at its own stage
   sport_stamped_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= PH0_STAGE |-> sport_busy == stamp_history[PH0_STAGE])
+      since_reset >= PH0_STAGE |-> sport_busy == stamp_history[PH0_STAGE])
   else $error("rfc: source port table read off its stamped bank");
 
   dport_stamped_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= PH0_STAGE |-> dport_busy == stamp_history[PH0_STAGE])
+      since_reset >= PH0_STAGE |-> dport_busy == stamp_history[PH0_STAGE])
   else $error("rfc: destination port table read off its stamped bank");
 
   proto_stamped_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= PH0_STAGE |-> proto_busy == stamp_history[PH0_STAGE])
+      since_reset >= PH0_STAGE |-> proto_busy == stamp_history[PH0_STAGE])
   else $error("rfc: protocol table read off its stamped bank");
 
   t1_stamped_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= T1_STAGE |-> t1_busy == stamp_history[T1_STAGE])
+      since_reset >= T1_STAGE |-> t1_busy == stamp_history[T1_STAGE])
   else $error("rfc: T1 read off its stamped bank");
 
   t2_stamped_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= T2_STAGE |-> t2_busy == stamp_history[T2_STAGE])
+      since_reset >= T2_STAGE |-> t2_busy == stamp_history[T2_STAGE])
   else $error("rfc: T2 read off its stamped bank");
 
   t3_stamped_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cycles_in_reset_free >= T3_STAGE |-> t3_busy == stamp_history[T3_STAGE])
+      since_reset >= T3_STAGE |-> t3_busy == stamp_history[T3_STAGE])
   else $error("rfc: T3 read off its stamped bank");
 
   // Coverage of the port meeting traffic

@@ -1,6 +1,7 @@
 // Slot rotation checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 module ard_slot_chk (
     input logic                     clk,
@@ -40,7 +41,6 @@ module ard_slot_chk (
   logic                 op_is_pkt;
   logic                 op_is_host;
   logic                 op_is_flush;
-  logic                 first_cycle;
 
   assign op_kind = `ARD_OPB_KIND(op_data);
   assign op_port = `ARD_OPB_PORT(op_data);
@@ -49,10 +49,9 @@ module ard_slot_chk (
   assign op_is_host  = op_valid && (op_kind == `ARD_OP_INSERT || op_kind == `ARD_OP_QUERY ||
       op_kind == `ARD_OP_DELETE || op_kind == `ARD_OP_FLUSH);
 
-  // Mark the first cycle out of reset
-  always_ff @(posedge clk) begin
-    first_cycle <= !aresetn;
-  end
+  // Cycles since reset, 0 in the first cycle out of it
+  int unsigned since_reset;
+  `ARD_COUNT_SINCE_RESET(since_reset, clk, aresetn, 1)
 
   // Reference key queues, stepped with the specification's rule: at an edge
   // whose slot is the port's the head leaves, then an arriving key is kept
@@ -130,16 +129,17 @@ module ard_slot_chk (
   // The parser cannot present a key in the first cycle, and the queues do
   // not take one then.
   a_no_key_first_cycle :
-  assert property (@(posedge clk) disable iff (!aresetn) first_cycle |-> !key0_valid && !key1_valid)
+  assert property (@(posedge clk) disable iff (!aresetn)
+      since_reset == 0 |-> !key0_valid && !key1_valid)
   else $error("ard_slot: key in the first cycle after reset");
 
   // Rotation
   a_slot_start :
-  assert property (@(posedge clk) disable iff (!aresetn) first_cycle |-> slot == `ARD_SLOT_PORT0)
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset == 0 |-> slot == `ARD_SLOT_PORT0)
   else $error("ard_slot: rotation does not start at port 0");
 
   a_slot_step :
-  assert property (@(posedge clk) disable iff (!aresetn) !first_cycle |-> slot == ($past(
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 |-> slot == ($past(
       slot
   ) == `ARD_SLOT_MAINT ? `ARD_SLOT_PORT0 : $past(
       slot
@@ -148,7 +148,7 @@ module ard_slot_chk (
 
   // Operation kinds by slot
   a_port_slot_kind :
-  assert property (@(posedge clk) disable iff (!aresetn) op_valid && $past(
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_valid && $past(
       slot
   ) != `ARD_SLOT_MAINT |-> op_is_pkt && op_port == $past(
       slot[0]
@@ -156,7 +156,7 @@ module ard_slot_chk (
   else $error("ard_slot: port slot carries kind %0d port %0d", op_kind, op_port);
 
   a_maint_slot_kind :
-  assert property (@(posedge clk) disable iff (!aresetn) op_valid && $past(
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_valid && $past(
       slot
   ) == `ARD_SLOT_MAINT |-> op_is_host || op_kind == `ARD_OP_SCAN)
   else $error("ard_slot: maintenance slot carries kind %0d", op_kind);
@@ -206,7 +206,7 @@ module ard_slot_chk (
   else $error("ard_slot: host command not carried by its operation");
 
   a_host_only_when_taken :
-  assert property (@(posedge clk) disable iff (!aresetn) op_is_host |-> $past(
+  assert property (@(posedge clk) disable iff (!aresetn) op_is_host |-> since_reset >= 1 && $past(
       hcmd_valid && hcmd_ready
   ))
   else $error("ard_slot: host operation without a taken command");
@@ -218,9 +218,7 @@ module ard_slot_chk (
   else $error("ard_slot: scan_take does not match the scan operation");
 
   a_scan_fill :
-  assert property (@(posedge clk) disable iff (!aresetn) $past(
-      aresetn
-  ) && $past(
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && $past(
       slot
   ) == `ARD_SLOT_MAINT && !$past(
       hcmd_ready
@@ -230,7 +228,7 @@ module ard_slot_chk (
   else $error("ard_slot: idle maintenance slot with the scanner enabled");
 
   a_scan_index :
-  assert property (@(posedge clk) disable iff (!aresetn) scan_take |->
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && scan_take |->
   `ARD_OPB_SCAN(op_data)
   == $past(
       scan_index
@@ -239,7 +237,7 @@ module ard_slot_chk (
 
   // Stamps
   a_stamp_epoch_now :
-  assert property (@(posedge clk) disable iff (!aresetn) op_valid |->
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_valid |->
   `ARD_OPB_EPOCH(op_data)
   == $past(
       epoch
@@ -251,7 +249,7 @@ module ard_slot_chk (
   else $error("ard_slot: epoch or time stamp differs from the slot's inputs");
 
   a_flush_flip :
-  assert property (@(posedge clk) disable iff (!aresetn) op_is_flush |->
+  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_is_flush |->
   `ARD_OPB_FMARK(op_data)
   == !$past(
       fmark
@@ -263,7 +261,8 @@ module ard_slot_chk (
   else $error("ard_slot: flush operation does not flip the mark");
 
   a_flush_follow :
-  assert property (@(posedge clk) disable iff (!aresetn) op_valid && !op_is_flush && $past(
+  assert property (@(posedge clk) disable iff (!aresetn)
+      since_reset >= 1 && op_valid && !op_is_flush && $past(
       op_is_flush
   ) |->
   `ARD_OPB_FMARK(op_data)
@@ -277,7 +276,8 @@ module ard_slot_chk (
   else $error("ard_slot: operation after a flush misses the new mark");
 
   a_flush_stamp :
-  assert property (@(posedge clk) disable iff (!aresetn) op_valid && !op_is_flush && !$past(
+  assert property (@(posedge clk) disable iff (!aresetn)
+      since_reset >= 1 && op_valid && !op_is_flush && !$past(
       op_is_flush
   ) |->
   `ARD_OPB_FMARK(op_data)
@@ -292,7 +292,8 @@ module ard_slot_chk (
 
   // Key queues against the reference
   a_pkt_expected :
-  assert property (@(posedge clk) disable iff (!aresetn || first_cycle) op_is_pkt == expect_pkt_reg)
+  assert property (@(posedge clk) disable iff (!aresetn)
+      since_reset >= 1 |-> op_is_pkt == expect_pkt_reg)
   else $error("ard_slot: packet operation %0d, reference %0d", op_is_pkt, expect_pkt_reg);
 
   a_pkt_key :
@@ -304,7 +305,8 @@ module ard_slot_chk (
   else $error("ard_slot: port %0d key out of order", op_port);
 
   a_overrun_expected :
-  assert property (@(posedge clk) disable iff (!aresetn || first_cycle) ovr_valid == expect_ovr_reg)
+  assert property (@(posedge clk) disable iff (!aresetn)
+      since_reset >= 1 |-> ovr_valid == expect_ovr_reg)
   else $error("ard_slot: overrun %b, reference %b", ovr_valid, expect_ovr_reg);
 
   a_overrun_seq0 :

@@ -1,6 +1,7 @@
 // Verdict unit checker
 
 `include "ard_defs.vh"
+`include "sva/ard_since_reset.svh"
 
 module ard_verdict_chk (
     input logic                             clk,
@@ -102,6 +103,10 @@ module ard_verdict_chk (
       cycle <= cycle + 1;
     end
   end
+
+  // Cycles since reset, for the link meter's delayed settings
+  int unsigned since_reset;
+  `ARD_COUNT_SINCE_RESET(since_reset, clk, aresetn, 2)
 
   // Port signals by index
   logic [DATA_W-1:0] s_data [2];
@@ -254,7 +259,9 @@ module ard_verdict_chk (
         drained_before <= 0;
         sent_before    <= 0;
       end else begin
-        drained <= drained + 256 * longint'(sent) > longint'(rate_seen) ?
+        // Keep the meter empty in the first cycle out of reset, because its rate
+        // copy still holds the setting from before the reset
+        drained <= since_reset >= 1 && drained + 256 * longint'(sent) > longint'(rate_seen) ?
             drained + 256 * longint'(sent) - longint'(rate_seen) : 0;
         drained_before <= drained;
         sent_before <= sent;
@@ -266,7 +273,7 @@ module ard_verdict_chk (
 
     a_meter_room :
     assert property (@(posedge clk) disable iff (!aresetn)
-        m_gen[port] && !gen_open |->
+        since_reset >= 2 && m_gen[port] && !gen_open |->
         ((drained_before + 256 * longint'(sent_before)) >> 8) < longint'(slack_seen[1]))
     else $error("ard_verdict: port %0d generated frame starts with the link meter full", port);
   end
