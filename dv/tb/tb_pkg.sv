@@ -138,10 +138,11 @@ package tb_pkg;
       held     = 1'b0;
     endfunction
 
-    function void step(longint cycle, bit hold);
+    // Take the beat of this edge before the host can request a reset,
+    // which forgets the packets that the beat belongs to
+    function void sample(longint cycle);
       if (cycle < 0 || $isunknown(vif.tvalid)) begin
         held = 1'b0;
-        vif.tready <= 1'b0;
         return;
       end
 
@@ -158,7 +159,15 @@ package tb_pkg;
       if (vif.tvalid && vif.tready) begin
         tb_log_beat(cycle, vif.tdata, vif.tkeep, vif.tlast);
       end
-      vif.tready <= hold ? 1'b0 : tb_log_ready(cycle + 1);
+    endfunction
+
+    // Drive tready for the next edge
+    function void drive(longint cycle, bit hold);
+      if (cycle < 0 || $isunknown(vif.tvalid)) begin
+        vif.tready <= 1'b0;
+      end else begin
+        vif.tready <= hold ? 1'b0 : tb_log_ready(cycle + 1);
+      end
     endfunction
   endclass
 

@@ -151,6 +151,7 @@ module tb_top;
     check_outputs();
     monitor0.step(cycle);
     monitor1.step(cycle);
+    log_monitor.sample(cycle);
 
     // Hold or release reset, or serve the host
     kind = ReqNone;
@@ -178,7 +179,7 @@ module tb_top;
 
     // No beat in a reset cycle nor in cycle 0
     hold_inputs = (cycle < 0) || (reset_left > 0);
-    log_monitor.step(cycle, hold_inputs);
+    log_monitor.drive(cycle, hold_inputs);
     driver0.step(cycle, hold_inputs);
     driver1.step(cycle, hold_inputs);
 
