@@ -139,6 +139,18 @@ Tests
        query wait behind it. A window write in cycle 1 must be taken at
        once, no completion may appear, and only records of packets sent
        after the reset may come out
+   * - ``reset_short1``, ``reset_short2``, ``reset_short3``
+     - A power-up reset of 1, 2 or 3 edges from random flop state, with
+       every assertion on. A frame on each port and a read or a write come
+       in cycle 1, and every register must read its reset value. Traffic
+       is then checked against the model with its statistics and counters,
+       and a flow entry must be found. ``reset_short1`` loads a policy
+       first and takes a flow that the traffic created. The others keep
+       the no-policy action, which the write in cycle 1 sets to forward,
+       and insert a host entry. Resets of 1, 2 and 3 cycles in
+       mid-traffic follow, each with the same access in cycle 1 and
+       checked traffic after it, and the entry from before each reset
+       must be gone
    * - ``bigframe``
      - On each port a frame of just over 16 MiB to an allow rule and one
        to a deny rule, amid ordinary frames on both ports, then frames of
@@ -544,8 +556,8 @@ Features
      - Tests
      - Cover points
    * - Reset, ready from cycle 0, access in cycle 1, init sweeps
-     - ``smoke``, ``reset``, ``reset_state``, ``parse``, ``ovlctl``,
-       ``ftab``
+     - ``smoke``, ``reset``, ``reset_state``, ``reset_short1`` to
+       ``reset_short3``, ``parse``, ``ovlctl``, ``ftab``
      - ``cp_commit_waits_init``
    * - Fixed latency, unchanged forwarded beats
      - ``smoke``, ``flows``, ``rate``, ``slotvd``

@@ -7,8 +7,15 @@ TB_BUILD ?= $(BUILD)/tb
 TB_GEN := $(TB_BUILD)/cases
 TB_SEED ?= $(SEED)
 TB_TESTS := smoke flows rules handshake rate commit overlay refuse flood \
-  ageing reset reset_state capacity overrun cntsweep bigframe \
-  proxy proxy_cookie proxy_setup proxy_modes proxy_load proxy_mix proxy_mix_race
+  ageing reset reset_state reset_short1 reset_short2 reset_short3 capacity \
+  overrun cntsweep bigframe proxy proxy_cookie proxy_setup proxy_modes \
+  proxy_load proxy_mix proxy_mix_race
+
+# Edges of the power-up reset where a test needs fewer than the usual 8
+TB_RESET_CYCLES_reset_short1 := 1
+TB_RESET_CYCLES_reset_short2 := 2
+TB_RESET_CYCLES_reset_short3 := 3
+tb_reset_flags = $(if $(TB_RESET_CYCLES_$(1)),+reset_cycles=$(TB_RESET_CYCLES_$(1)))
 
 # Bound checkers of the units, with assertions on
 TB_SVA ?= $(wildcard rtl/sva/*_chk.sv) $(wildcard rtl/sva/*_bind.sv)
@@ -91,7 +98,7 @@ define tb_run_rule
 tb-$(1): $(TB_SIM) $(TB_SO) tb-cases
 	@echo "tb $(1): running with seed $(TB_SEED)"
 	@mkdir -p $(TB_COVERAGE_DIR)
-	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) $(call tb_coverage_flags,tb-$(1)) 2>&1 | tee $(TB_BUILD)/$(1).log
+	$(TB_SIM) +test=$(1) $(TB_RUN_FLAGS) $(call tb_reset_flags,$(1)) $(call tb_coverage_flags,tb-$(1)) 2>&1 | tee $(TB_BUILD)/$(1).log
 endef
 
 $(foreach test,$(TB_TESTS),$(eval $(call tb_run_rule,$(test))))

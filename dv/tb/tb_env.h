@@ -63,6 +63,9 @@ int64_t tb_last_push(void);
  * forgotten and the reference model starts again. Returns at cycle 0. */
 void tb_reset(unsigned cycles);
 
+/* Edges at which aresetn was low before the test started */
+unsigned tb_powerup_edges(void);
+
 /* Level of irq at the latest edge */
 int tb_irq(void);
 

@@ -36,6 +36,7 @@ static int64_t push_cycle = -1;
 static int bus_plain;
 
 static int64_t now_cycle = -1;
+static unsigned powerup_edges;
 static int64_t wake_cycle = -1;
 static uint64_t budget_cycles = 2000000;
 static int budget_reported;
@@ -325,6 +326,14 @@ void tb_host_reply(int resp, int rdata, int64_t accept_cycle,
 void tb_edge(int64_t cycle)
 {
     now_cycle = cycle;
+    if (cycle < 0 && !test_started) {
+        powerup_edges++;
+    }
+}
+
+unsigned tb_powerup_edges(void)
+{
+    return powerup_edges;
 }
 
 /* Called on every edge while the bus is idle: resume the test when its

@@ -6,6 +6,7 @@ module tb_top;
   // Half a cycle per time unit, since the checks count cycles
   localparam int HalfPeriod = 1;
   localparam longint DefaultMaxCycles = 20_000_000;
+  localparam int DefaultResetCycles = 8;
 
   logic aclk = 1'b0;
   logic aresetn = 1'b0;
@@ -127,7 +128,11 @@ module tb_top;
     driver1.idle();
     master.idle();
     m_axis_log.tready = 1'b0;
-    reset_left = 8;
+
+    // Hold the power-up reset for reset_cycles edges, 8 unless set
+    reset_left = DefaultResetCycles;
+    void'($value$plusargs("reset_cycles=%d", reset_left));
+    if (reset_left < 1) $fatal(1, "reset_cycles must be at least 1");
 
     if (tb_dpi_init(seed, test_name, case_dir, source_dir) != 0) begin
       $fatal(1, "testbench set-up failed");

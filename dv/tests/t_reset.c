@@ -4,6 +4,10 @@
 
 #define MAX_RULES 8
 #define RESET_CYCLES 5
+#define SHORT_RESETS 3
+
+static const unsigned counted[] = {0, 1, 3, 4, 4095};
+static const unsigned counted_count = sizeof counted / sizeof counted[0];
 
 static const struct {
     const char *name;
@@ -173,8 +177,6 @@ static void query_both(const char *what, const ard_flow_key *key,
 
 TB_TEST(reset_state)
 {
-    static const unsigned counted[] = {0, 1, 3, 4, 4095};
-    const unsigned counted_count = sizeof counted / sizeof counted[0];
     ard_rule rules[MAX_RULES];
     unsigned count;
     tb_frame *frames;
@@ -270,4 +272,139 @@ TB_TEST(reset_state)
     tb_check_reg("CPL_COUNT", ARD_REG_CPL_COUNT, ~0u);
     tb_check_stats();
     tb_frames_free(frames, frame_count);
+}
+
+/* A frame on each port and a read or a write, all accepted at cycle 1.
+ * The write lets packets through while no policy is loaded. */
+static void first_cycle_access(const tb_frame *frames, int write)
+{
+    tb_bus_plain(1);
+    tb_send_at(0, frames[0].data, frames[0].len, 0, 1);
+    tb_send_at(1, frames[1].data, frames[1].len, 0, 1);
+    if (write) {
+        tb_write_both(ARD_REG_NOPOLICY_ACTION, ARD_NOPOLICY_FWD);
+    } else {
+        tb_check_reg("ID", ARD_REG_ID, ~0u);
+    }
+    tb_expect_u32(write ? "first write accepted at cycle"
+                        : "first read accepted at cycle",
+                  (uint32_t)tb_last_accept(), 1);
+    tb_bus_plain(0);
+}
+
+/* Rules, frames and the flow entry of the latest reset */
+typedef struct short_run {
+    ard_rule rules[MAX_RULES];
+    unsigned rule_count;
+    tb_frame *frames;
+    unsigned frame_count;
+    unsigned next;
+    ard_flow_key key;
+    int have_key;
+} short_run;
+
+/* Traffic after a reset, checked against the model with its statistics
+ * and counters, and a flow entry: one that the traffic created under a
+ * policy, or without one a host entry for a frame of the traffic. The
+ * entry of the previous reset must be gone. */
+static void checked_traffic(short_run *run, int policy)
+{
+    const tb_pkt *created;
+    ard_key parsed;
+    int rtl;
+    int mdl;
+
+    tb_wait_init_done();
+    if (run->have_key) {
+        query_both("flow from before the reset", &run->key,
+                   ARD_CS_NOT_FOUND);
+    }
+    run->have_key = 0;
+    if (policy) {
+        tb_load_policy(run->rules, run->rule_count, 0);
+    }
+    traffic(run->frames, run->frame_count, &run->next, tb_now() + 2000);
+    tb_drain();
+    tb_check_stats();
+    tb_check_counters(counted, counted_count);
+
+    /* Take a flow of the traffic, or insert one */
+    if (policy) {
+        created = first_udp_insert();
+        if (created == NULL) {
+            tb_fail("no flow created by the traffic");
+            return;
+        }
+        tb_flow_key(&created->result.key, &run->key);
+    } else {
+        unsigned state = 0;
+
+        for (unsigned i = 0; i < run->frame_count && state == 0; i++) {
+            tb_parse_frame(&run->frames[i], &parsed);
+            if (parsed.proto == 6) {
+                state = ARD_ST_ESTABLISHED;
+            } else if (parsed.proto == 17) {
+                state = ARD_ST_UDP_NEW;
+            }
+        }
+        if (state == 0) {
+            tb_fail("no TCP or UDP frame for a host entry");
+            return;
+        }
+        tb_flow_key(&parsed, &run->key);
+        rtl = ard_flow_insert(tb_rtl(), &run->key, state, 5000);
+        mdl = ard_flow_insert(tb_mdl(), &run->key, state, 5000);
+        tb_expect_same("host insert", rtl, mdl);
+        tb_expect_u32("host insert status", (uint32_t)mdl, ARD_CS_DONE);
+    }
+    run->have_key = 1;
+    query_both("flow after the reset", &run->key, ARD_CS_DONE);
+}
+
+/* Power-up reset of a few edges from random flop state, then resets of
+ * one to three cycles in mid-traffic, each with an access in cycle 1.
+ * Loading a policy takes about 400,000 cycles at the full table sizes,
+ * so only the test of the one-edge power-up reset loads one. */
+static void reset_short(unsigned powerup, int policy)
+{
+    static short_run run;
+
+    tb_set_budget(60000);
+    run.rule_count = tb_read_rules("rate.rules", run.rules, MAX_RULES);
+    run.frame_count = tb_pcap_load("rate_min.pcap", &run.frames);
+    tb_info("power-up reset of %u edges, access in cycle 1 by a %s",
+            tb_powerup_edges(), powerup % 2 ? "write" : "read");
+    first_cycle_access(run.frames, powerup % 2);
+    tb_expect_u32("edges of the power-up reset", tb_powerup_edges(),
+                  powerup);
+    check_reset_values();
+    checked_traffic(&run, policy);
+
+    for (unsigned length = 1; length <= SHORT_RESETS; length++) {
+        int write = (powerup + length) % 2;
+
+        tb_info("reset of %u cycles in mid-traffic, then a %s in cycle 1",
+                length, write ? "write" : "read");
+        traffic(run.frames, run.frame_count, &run.next, tb_now() + 1000);
+        tb_reset(length);
+        first_cycle_access(run.frames, write);
+        check_reset_values();
+        checked_traffic(&run, 0);
+    }
+    tb_frames_free(run.frames, run.frame_count);
+}
+
+TB_TEST(reset_short1)
+{
+    reset_short(1, 1);
+}
+
+TB_TEST(reset_short2)
+{
+    reset_short(2, 0);
+}
+
+TB_TEST(reset_short3)
+{
+    reset_short(3, 0);
 }
