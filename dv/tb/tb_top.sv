@@ -21,6 +21,7 @@ module tb_top #(
   // Half a cycle per time unit, since the checks count cycles
   localparam int HalfPeriod = 1;
   localparam longint DefaultMaxCycles = 20_000_000;
+  localparam int DefaultResetCycles = 8;
 
   logic aclk = 1'b0;
   logic aresetn = 1'b0;
@@ -160,7 +161,11 @@ module tb_top #(
     driver1.idle();
     master.idle();
     m_axis_log.tready = 1'b0;
-    reset_left = 8;
+
+    // Hold the power-up reset for reset_cycles edges, 8 unless set
+    reset_left = DefaultResetCycles;
+    void'($value$plusargs("reset_cycles=%d", reset_left));
+    if (reset_left < 1) $fatal(1, "reset_cycles must be at least 1");
 
     if (tb_dpi_init(seed, test_name, case_dir, source_dir) != 0) begin
       $fatal(1, "testbench set-up failed");
@@ -184,6 +189,7 @@ module tb_top #(
     check_outputs();
     monitor0.step(cycle);
     monitor1.step(cycle);
+    log_monitor.sample(cycle);
 
     // Hold or release reset, or serve the host
     kind = ReqNone;
@@ -211,7 +217,7 @@ module tb_top #(
 
     // No beat in a reset cycle nor in cycle 0
     hold_inputs = (cycle < 0) || (reset_left > 0);
-    log_monitor.step(cycle, hold_inputs);
+    log_monitor.drive(cycle, hold_inputs);
     driver0.step(cycle, hold_inputs);
     driver1.step(cycle, hold_inputs);
 
