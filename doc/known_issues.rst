@@ -11,17 +11,7 @@ in ``KNOWN_FAIL`` in the Makefile, and gives the reason.
 Failing tests
 -------------
 
-``tb_reset_short1``, ``tb_reset_short2`` and ``tb_reset_short3`` fail
-at the first edge after their power-up reset of 1, 2 or 3 edges, where a
-bound checker fires: ``a_flip_valid`` of the control checker ("epoch
-flipped to a bank without a policy") or ``a_remove_count`` of the
-flow-table checker ("REMOVE 0, but N entries were cleared"), depending on
-the random start state, and ``a_flip_no_write`` can fire with them.
-The reset of 1 cycle in mid-traffic fires ``a_flip_valid`` and
-``a_flip_pending`` when it follows a commit. These properties compare
-with values sampled before the reset ended. With the simulator told to go
-on past failed assertions, the checks of the testbench pass in all three
-tests at seed 1.
+No test is known to fail.
 
 Bounded flow-table proofs
 -------------------------
