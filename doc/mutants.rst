@@ -186,7 +186,7 @@ the script draws one line of that unit alone and marks the row in its
 ``draw`` column. A row leaves the table only when it does not build or
 its line is gone, and the gaps in the ids are such rows. A draw at the
 committed seed and count adds nothing to the table. The script finds
-2,574 eligible lines in the current RTL (774 control and 1,800 datapath).
+2,562 eligible lines in the current RTL (774 control and 1,788 datapath).
 
 Parts
 ~~~~~
