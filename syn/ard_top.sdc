@@ -46,11 +46,26 @@ set_output_delay -clock aclk_virtual -min 0 $axil_out
 set_output_delay -clock aclk_virtual -max 800 [get_ports irq]
 set_output_delay -clock aclk_virtual -min 0 [get_ports irq]
 
+# Port drive and load
+# Every input comes from a register or a small buffer of the MACs, the log
+# sink or the AXI4-Lite interconnect beside the block, and is given the
+# kit's BUFx2 as its driver instead of an ideal edge.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+  [concat $stream_in $log_ready $axil_in [get_ports aresetn]]
+
+# Every output reaches the D pin of a register in the MACs, the log sink or
+# the interconnect over a short wire. The load of 5 fF stands for one flop
+# input (about 0.5 fF in this kit) and about 25 microns of signal wire
+# (about 4.3 fF).
+set_load 5 [concat $stream_ready $stream_out $log_out $axil_out [get_ports irq]]
+
 # Reset
 # The synchronous reset fans out to every control register on one net that
-# is not buffered before placement, so only data pins are timed here and
-# the path from aresetn is false. A layout step that has buffered the net
-# can time it by removing this exception with unset_path_exceptions.
+# is not buffered before placement. Synthesis and the layout steps up to
+# placement therefore time data pins only, and the paths from aresetn are
+# false here. The layout removes this exception at the clock tree step,
+# once placement has buffered the net, and signs off with every path from
+# aresetn timed at both corners.
 set_input_delay -clock aclk_virtual -max 550 [get_ports aresetn]
 set_input_delay -clock aclk_virtual -min 50 [get_ports aresetn]
 set_false_path -from [get_ports aresetn]
