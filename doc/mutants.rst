@@ -298,16 +298,20 @@ Two rows are waived:
 Results
 -------
 
-``make mutants JOBS=2`` ran every row of the table on this revision at
-seed 1 and killed all 44 rows that are not waived, in 75 minutes of
-wall-clock time on a shared 8-core machine at a load of about 30, with the
-copies at a lower priority. In that run m21 still named ``test-ovlctl``,
-and the proxy rows already named ``test-ftab-quick``. ``make mutants
-MUTANT_SELECT=m21`` then killed m21 with ``test-mutants_ctl_tbl``. m23
-named ``test-ovlctl`` in that run too, which killed it in 101 s, and
-``test-mutants_ctl_tbl`` killed it in 36 s and 6 s in two runs, so CI
-runs it there. The status column of the table holds the outcome of the
-last run of each row, and the table below says how each row was caught.
+``make mutants JOBS=2`` ran every row of the table at seed 1 and killed
+all 44 rows that are not waived, in 75 minutes of wall-clock time on a
+shared 8-core machine at a load of about 30, with the copies at a lower
+priority. In that run m21 still named ``test-ovlctl``, and the proxy rows
+already named ``test-ftab-quick``. ``make mutants MUTANT_SELECT=m21`` then
+killed m21 with ``test-mutants_ctl_tbl``. m23 named ``test-ovlctl`` in
+that run too, which killed it in 101 s, and ``test-mutants_ctl_tbl``
+killed it in 36 s and 6 s in two runs, so CI runs it there. The control
+unit has since taken the build's table, overlay and counter sizes. The
+rows whose tests read it (m03, m06, m13, m14, m19, m20, m21, m23, m26, m32
+and m43) were run again on this revision with ``MUTANT_SELECT``, and all
+were killed, in 10 s to 67 s each. No other row's test reads the files
+that changed. The status column of the table holds the outcome of the last
+run of each row, and the table below says how each row was caught.
 
 .. list-table::
    :header-rows: 1
