@@ -341,9 +341,9 @@ CI_FIRST := result-tb_proxy_mix result-tb_commit result-tb_rules result-ftab-uni
   formal-run-ftab_forward formal-run-ftab_seq result-review_placement formal-run-ftab_codes \
   result-label result-tb_flows result-tb_rate result-tb_proxy_load formal-run-ftab_reach \
   result-tb_cntsweep result-tb_handshake result-tb_proxy result-tb_overrun \
-  result-tb_proxy_cookie result-tb_reset_state result-tb_overlay result-ftab_smoke_full \
-  result-tb_reset result-tb_proxy_mix_race result-tb_flood result-ftab-quick \
-  result-ftab_smoke_small
+  result-tb_proxy_cookie result-tb_reset_state result-tb_reset_short1 result-tb_overlay \
+  result-ftab_smoke_full result-tb_reset result-tb_proxy_mix_race result-tb_flood \
+  result-ftab-quick result-ftab_smoke_small
 
 # Keep to the tests and proofs that exist, so that a renamed one changes
 # only the order
