@@ -1,6 +1,18 @@
 // Control block checker binding
 
-bind ard_ctl ard_ctl_chk u_ard_ctl_chk (
+bind ard_ctl ard_ctl_chk #(
+    .LBL_L1_DEPTH   (LBL_L1_DEPTH),
+    .LBL_L2_DEPTH   (LBL_L2_DEPTH),
+    .LBL_L3_DEPTH   (LBL_L3_DEPTH),
+    .LBL_L4_DEPTH   (LBL_L4_DEPTH),
+    .RFC_PORT_DEPTH (RFC_PORT_DEPTH),
+    .RFC_PROTO_DEPTH(RFC_PROTO_DEPTH),
+    .RFC_T1_DEPTH   (RFC_T1_DEPTH),
+    .RFC_T2_DEPTH   (RFC_T2_DEPTH),
+    .RFC_T3_DEPTH   (RFC_T3_DEPTH),
+    .OVL_RULES      (OVL_RULES),
+    .CNT_RULES      (CNT_RULES)
+) u_ard_ctl_chk (
     .aclk            (aclk),
     .aresetn         (aresetn),
     .s_axil_awaddr   (s_axil_awaddr),
@@ -33,6 +45,7 @@ bind ard_ctl ard_ctl_chk u_ard_ctl_chk (
     .commit_pending  (commit_pending),
     .reval_start     (reval_start),
     .ovl_we          (ovl_we),
+    .ovl_index       (ovl_index),
     .hcmd_valid      (hcmd_valid),
     .hcmd_ready      (hcmd_ready),
     .hcmd_kind       (hcmd_kind),

@@ -3,7 +3,19 @@
 `include "ard_defs.vh"
 `include "sva/ard_since_reset.svh"
 
-module ard_ctl_chk (
+module ard_ctl_chk #(
+    parameter int LBL_L1_DEPTH    = `ARD_LBL_L1_NODES,
+    parameter int LBL_L2_DEPTH    = `ARD_LBL_L2_NODES,
+    parameter int LBL_L3_DEPTH    = `ARD_LBL_L3_NODES,
+    parameter int LBL_L4_DEPTH    = `ARD_LBL_L4_NODES,
+    parameter int RFC_PORT_DEPTH  = `ARD_PH0_PORT_DEPTH,
+    parameter int RFC_PROTO_DEPTH = `ARD_PH0_PROTO_DEPTH,
+    parameter int RFC_T1_DEPTH    = `ARD_T1_DEPTH,
+    parameter int RFC_T2_DEPTH    = `ARD_T2_DEPTH,
+    parameter int RFC_T3_DEPTH    = `ARD_T3_DEPTH,
+    parameter int OVL_RULES       = `ARD_OVL_RULES,
+    parameter int CNT_RULES       = `ARD_NUM_RULES
+) (
     input logic aclk,
     input logic aresetn,
 
@@ -39,7 +51,8 @@ module ard_ctl_chk (
     input logic       commit_pending,
     input logic       reval_start,
 
-    input logic ovl_we,
+    input logic                      ovl_we,
+    input logic [`ARD_OVL_IDX_W-1:0] ovl_index,
 
     input logic                   hcmd_valid,
     input logic                   hcmd_ready,
@@ -303,8 +316,39 @@ module ard_ctl_chk (
 
   a_cnt_rd_rule :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      cnt_rd_req |-> cnt_rd_rule < `ARD_NUM_RULES)
+      cnt_rd_req |-> int'(cnt_rd_rule) < CNT_RULES)
   else $error("ard_ctl: counter read of rule %0d", cnt_rd_rule);
+
+  a_cnt_clr_rule :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      cnt_clr_req && !cnt_clr_all |-> int'(cnt_clr_rule) < CNT_RULES)
+  else $error("ard_ctl: counter clear of rule %0d", cnt_clr_rule);
+
+  // Table and overlay writes stay inside the tables of this build
+  function automatic int table_depth(logic [`ARD_TBL_W-1:0] id);
+    case (id)
+      `ARD_T_LBL_SRC1, `ARD_T_LBL_DST1: return LBL_L1_DEPTH;
+      `ARD_T_LBL_SRC2, `ARD_T_LBL_DST2: return LBL_L2_DEPTH;
+      `ARD_T_LBL_SRC3, `ARD_T_LBL_DST3: return LBL_L3_DEPTH;
+      `ARD_T_LBL_SRC4, `ARD_T_LBL_DST4: return LBL_L4_DEPTH;
+      `ARD_T_PH0_SPORT, `ARD_T_PH0_DPORT: return RFC_PORT_DEPTH;
+      `ARD_T_PH0_PROTO: return RFC_PROTO_DEPTH;
+      `ARD_T_PH1: return RFC_T1_DEPTH;
+      `ARD_T_PH2: return RFC_T2_DEPTH;
+      `ARD_T_PH3: return RFC_T3_DEPTH;
+      `ARD_T_BANKREG: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  a_tbl_in_table :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      tbl_req |-> int'(tbl_addr) < table_depth(tbl_id))
+  else $error("ard_ctl: table %0d access at entry %0d", tbl_id, tbl_addr);
+
+  a_ovl_in_rules :
+  assert property (@(posedge aclk) disable iff (!aresetn) ovl_we |-> int'(ovl_index) < OVL_RULES)
+  else $error("ard_ctl: overlay write to slot %0d", ovl_index);
 
   a_cnt_clr_hold :
   assert property (@(posedge aclk) disable iff (!aresetn)
