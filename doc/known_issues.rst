@@ -138,25 +138,26 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
-``make synth`` misses 450 MHz by 20.4 ps over 2 endpoints on this
-revision (-32.8 ps in all), in the TCP option walk of the port 1 parser,
-from ``o1_pairs_reg`` into ``o2_start_reg``. Stage O1 of
-``rtl/ard_parse_opt.v`` chains three merges whose selects each take the
-exit of the one before (segments of four, of eight and the walk over the
-first sixteen bytes), and in this run synthesis left the select nets of
-the port 1 copy with fan-outs of 29, 15 and 16 unbuffered. The same path
-of port 0 meets with +166 ps in the same run, ``make syn-parse`` meets
-with +222.5 ps, and the parser's RTL is the same as in the earlier run of
-``make synth`` that met with +33.1 ps, so this stage is the parser's
-least margin in the whole design rather than a new fault. A retiming
-that moves the merge of segments of four ahead of the O1 register, with
-the same latency and outputs, passes ``test-parse`` and
-``test-parse_4state`` and gives ``make syn-parse`` +280.1 ps, but it is
-not in this revision, because the layout and its equivalence below ran
-on this revision's RTL. It lands with the parser's next change, which
-needs a whole-design synthesis anyway. Every other synthesis target
-meets on this revision: ``make syn-ftab`` with +13.7 ps (the update loop
-with +19.4 ps), and the flow table with +137.6 ps in the whole design.
+``make synth`` misses 450 MHz by 51.4 ps over 8 endpoints on this
+revision (-166.5 ps in all). Four are in the SipHash half rounds of the
+cookie unit (``g_half[23]`` into ``g_half[24]``), where synthesis built
+part of a 64-bit add as a ripple chain of full adders, and four in the
+TCP option walk of the port 1 parser (-41.3 ps, ``o1_pairs_reg`` into
+``o2_start_reg``), whose stage O1 chains three merges whose selects each
+take the exit of the one before. The same parser path of port 0 meets
+with +179.5 ps in the same run, ``make syn-cookie`` meets with +231.0 ps
+and ``make syn-parse`` with +184.9 ps, and earlier revisions of the same
+RTL met with +33.1 ps and missed by 20.4 ps, so both are the least
+margins of their units in the whole design rather than new faults. This
+run is the first with loads and driving cells on the ports, and no port
+path comes within 200 ps of failing in it. A retiming of the option
+walk's stage O1 with the same latency and outputs gave ``make
+syn-parse`` +280.1 ps in a trial and is not in this revision. Every unit
+synthesis meets on this revision, ``make syn-ftab`` with +24.6 ps against
+the top's clock terms, and the flow table with +149.5 ps in the whole
+design. Aimed at its SDC alone instead of 100 ps inside the clock, as
+every synthesis target now is, ``make syn-ftab`` missed by 167.0 ps over
+203 endpoints on this revision.
 
 CI runs longer than its target, as described under CI time below.
 
@@ -176,8 +177,8 @@ as modules with the ports of their text, so that the routed netlist can
 be proved equal to its RTL unit by unit.
 
 On this revision the layout meets every check that the requirements set
-(figures in the README), and it took about two hours on three cores with
-a peak of 14.6 GB in detailed routing. Hold is closed by two settings of
+(figures in the README), and it took about 25 minutes from synthesis to the report on four cores
+with a peak of 16.6 GB in detailed routing. Hold is closed by two settings of
 ``pnr/config.mk`` and one hook: a margin of 15 ps in the hold repairs of
 the clock-tree and global-routing steps (``HOLD_SLACK_MARGIN``), and a
 hold repair on the extracted wires after detailed routing, which took
@@ -185,6 +186,20 @@ the worst hold slack from -62.3 ps on 97 endpoints to +10.7 ps. Port
 delays per corner are not used, so the virtual clock of the port delays
 takes one latency for both corners and hold repair pads the port paths
 by the difference of the two trees.
+
+The top constraints make every path from ``aresetn`` false for synthesis
+and for the layout up to placement, because the reset net is not
+buffered before then. The layout removes that exception at the clock-tree
+step and times every path from ``aresetn`` from there to sign-off, with
+its minimum and maximum input delays. Its paths to the handshake outputs,
+which ``aresetn`` gates so that no port takes a transfer in reset and
+every port takes one in the first cycle after it, run from port to port
+and are timed without clock latency against the period less the setup
+uncertainty. Timed against the virtual clock instead, they pay the
+spread of the clock tree across the corners twice, and in the first
+layout with the reset paths timed they missed setup by 175.8 ps at WC
+and hold by 108.8 ps at BC. Every output port carries a load of 5 fF
+and every input but ``aclk`` a BUFx2 driver.
 
 The hook of the floorplan step keeps two kinds of unit pins connected
 through the timing repairs. The driver of every unit output that nothing
@@ -284,6 +299,20 @@ Runs outside CI
    hand, because each would take CI past its half hour. ``make test``
    runs shorter forms of the first three and the collision target is
    checked in CI by ``make test-model_placement`` only.
+
+Short resets in the four-state simulator
+   The bound checkers hold every property that reads sampled history
+   until that history lies after the last reset, and the short reset
+   tests pass in the two-state simulator. The four-state simulator
+   evaluates ``disable iff (!aresetn)`` on the current value of
+   ``aresetn``, which the testbench releases with a nonblocking
+   assignment, so it checks the last reset edge itself. After a reset of
+   one edge a property can then fire there on values from before the
+   reset, as a small test of one property showed. Every four-state test
+   uses the testbench's reset of 8 cycles, so none runs into this.
+   Writing the condition as ``disable iff (!$sampled(aresetn))`` behaved
+   the same in both simulators in that test, and is not applied to the
+   checkers yet.
 
 Synthesis margins
    The margin of the whole design has moved by up to about 100 ps with

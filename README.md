@@ -13,9 +13,11 @@ the register header [include/ard_regs.h](include/ard_regs.h).
 
 This revision is release 1.0 (see `VERSION`) with the SYN proxy added.
 Every unit meets 450 MHz alone in synthesis, and the whole design misses
-by 20.4 ps in the TCP option walk of one parser. The layout at reduced
-size meets every check at both corners, and its routed netlist is proved
-equal to its RTL unit by unit.
+by 51.4 ps in the cookie unit's SipHash rounds and by 41.3 ps in the TCP
+option walk of one parser. The layout at reduced size meets every check
+at both corners, with every path from `aresetn` timed and the ports
+loaded and driven, and its routed netlist is proved equal to its RTL
+unit by unit.
 [doc/known_issues.rst](doc/known_issues.rst) lists these and every other
 open item.
 
@@ -94,7 +96,7 @@ sequence.
 | `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes, with host commands running | met: 8,500 frames per port at 148.80 Mpps, then 6,000 per port with 54 host commands, IMIX and random sizes, every output beat at entry + 96 and no overrun |
 | `tb-rate-full` (outside CI) | same, at least 50,000 packets per port | met: 52,000 frames per port with 704 host commands, 34,666 of them at 148.81 Mpps, every beat at entry + 96 and every verdict equal to the model's |
 | `test-tb_bigframe` | latency and exact counts for frames over 16 MiB | met: frames of 2^24 + 1 to 2^24 + 63 bytes and of 65,534 to 65,536 bytes amid 380 ordinary frames, every beat at entry + 96 and byte counters equal to the model's |
-| `test-tb_reset`, `test-tb_reset_state` | a reset alone, in mid-traffic and with control work pending, and an access in the first cycle after it | met: every register and counter back to its reset value, no stale completion or log record, transfers accepted in the first cycle after each reset |
+| `test-tb_reset`, `test-tb_reset_state`, `test-tb_reset_short1` to `3` | a reset alone, in mid-traffic and with control work pending, from random initial state with assertions on, and an access in the first cycle after it | met: every register and counter back to its reset value, no stale completion or log record, transfers accepted in the first cycle after each reset, and no assertion firing after power-up and mid-traffic resets of 1, 2 and 3 cycles from random flop state |
 | `test-tb_commit`, `test-tb_overlay` | every packet classified under one epoch, overlay live from the next slot | met: 3 commits and 24 overlay writes under line-rate traffic |
 | `test-review_idle` | idle entry removed no earlier than its timeout, no later than 60 us after | met: found at age 1,000 us and gone at 1,001 us with a timeout of 1,000 us |
 | `test-tb_ageing` | same, packet and host entries | met: removed 2.2 to 3.6 us after expiry |
@@ -110,10 +112,10 @@ sequence.
 | `test-tb_proxy_mix` | proxied and ordinary connections at random on both ports, every frame equal to the model's | met at seeds 1 to 3: at seed 1, 57,866 frames, 515 proxied and 513 direct connections and 5,043 generated frames |
 | `test-tb_proxy_mix_race` | a cookie ACK and the server's SYN+ACK in the next slot | met: the window update carries the cookie + 1 |
 | `tb-proxy-mix-full` (outside CI) | same as `test-tb_proxy_mix`, 1,000 clients over 4,000,000 cycles | met: 743,163 frames, 7,696 proxied and 10,092 direct connections, every frame, verdict and statistic equal to the model's |
-| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met: worst setup slack -20.4 ps over 2 endpoints, the TCP option walk of the port 1 parser (`o1_pairs_reg` into `o2_start_reg`; the same path of port 0 meets with +166 ps), 1,770,191 cells and 3,640 RAM macros in 2.65 mm2. The flow table meets with +137.6 ps in the same run |
-| `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +13.7 ps, no failing endpoint, 566,574 cells. The update loop itself has +19.4 ps |
-| `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +222.5, +401.9, +231.0, +389.5 and +518.8 ps, no failing endpoint |
-| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met: every net routed, 0 router DRC violations, worst setup +57.4 ps and hold +13.4 ps at WC, +575.8 ps and +10.6 ps at BC, 1,091,783 cells and 342 RAM macros at 43.3 % of a 617,155 um2 core, connection check passed |
+| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met: worst setup slack -51.4 ps over 8 endpoints, 4 in the SipHash half rounds of the cookie unit (`g_half[23]` into `g_half[24]`) and 4 in the TCP option walk of the port 1 parser (-41.3 ps, `o1_pairs_reg` into `o2_start_reg`; the same path of port 0 meets with +179.5 ps), 1,769,537 cells and 3,640 RAM macros in 2.65 mm2, with the ports loaded and driven. The flow table meets with +149.5 ps in the same run |
+| `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +24.6 ps, no failing endpoint, 567,543 cells, against the top's clock terms |
+| `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +184.9, +414.5, +231.0, +185.2 and +584.6 ps, no failing endpoint |
+| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port with minimum and maximum delays | met: every net routed, 0 router DRC violations, worst setup +31.5 ps and hold +11.5 ps at WC, +375.6 ps and +11.3 ps at BC. Every path from `aresetn` is timed (worst setup +31.5 ps, hold +59.4 ps at WC), every output carries 5 fF and every input a BUFx2 driver. 1,097,675 cells and 342 RAM macros at 43.4 % of a 616,264 um2 core, connection check passed |
 | `pnr-equiv` (outside CI) | routed netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_verdict` in 822 s |
 | `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met on the revision before the flow table's flush-test repair: every unit and the top with the units as boxes. Not run on this revision, whose routed netlist `pnr-equiv` proves |
 | `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the routed netlist: the salted smoke test with 0 errors at cycle 2,171, every control output known for 200 cycles after reset |
