@@ -165,7 +165,7 @@ Layout at reduced size
 ----------------------
 
 ``make pnr`` lays out ``ard_top`` with the reduced table sizes of
-``REDUCED_PARAMS`` in the Makefile. Its netlist holds 828,543 cells, of
+``REDUCED_PARAMS`` in the Makefile. Its netlist holds 822,904 cells, of
 which 236,208 are registers, and 342 RAM macros, far above the 40,000
 cells aimed at for the reduced build. Most registers sit in the parsers,
 the hash, the cookie unit, the flow-table pipeline and the label lines,

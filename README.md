@@ -134,10 +134,9 @@ table, OVL_CMD refuses slots at or above the overlay rule count, and the
 counter commands refuse rule ids at or above the counter count. Each
 table index that classification forms and each 10-bit bucket field
 keeps its low bits, and only rule ids below the counter count are
-counted.
-Synthesis and layout keep the twelve unit instances as modules, so that
+counted. Synthesis and layout keep the twelve unit instances as modules, so that
 the routed netlist can be proved equal to its RTL unit by unit. The
-reduced top still holds about 829,000 cells in synthesis, because the
+reduced top still holds about 823,000 cells in synthesis, because the
 widths of the parsers, the hash, the cookie unit, the flow-table
 pipeline and the label lines do not depend on the table sizes.
 
