@@ -146,7 +146,8 @@ Tests
        last entry is written and read back, while a write of two entries
        from the last, a write or read one past the end are refused and a
        sentinel in entry 0 stays. T1 goes through the same steps first,
-       with the values of the known fault. An overlay write and read at
+       entry 15 written with 0x1111 and then refused 0x2222. An overlay
+       write and read at
        index 17 must be refused, leaving the staging words and slot 1,
        before slot 1 takes a rule, and the counters at 63 and 64 must
        behave as at 4,351 and 4,352 of the full size. A policy of four
