@@ -17,7 +17,7 @@ by 51.4 ps in the cookie unit's SipHash rounds and by 41.3 ps in the TCP
 option walk of one parser. The layout at reduced size meets every check
 at both corners, with every path from `aresetn` timed and the ports
 loaded and driven, and its routed netlist is proved equal to its RTL
-unit by unit.
+unit by unit except `u_verdict`, whose proof ran out of its budget.
 [doc/known_issues.rst](doc/known_issues.rst) lists these and every other
 open item.
 
@@ -116,14 +116,14 @@ sequence.
 | `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +24.6 ps, no failing endpoint, 567,543 cells, against the top's clock terms |
 | `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +184.9, +414.5, +231.0, +185.2 and +584.6 ps, no failing endpoint |
 | `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port with minimum and maximum delays | met: every net routed, 0 router DRC violations, worst setup +31.5 ps and hold +11.5 ps at WC, +375.6 ps and +11.3 ps at BC. Every path from `aresetn` is timed (worst setup +31.5 ps, hold +59.4 ps at WC), every output carries 5 fF and every input a BUFx2 driver. 1,097,675 cells and 342 RAM macros at 43.4 % of a 616,264 um2 core, connection check passed |
-| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | met: every one of the 12 units and the top with the units as boxes proved equal, the longest `u_verdict` in 822 s |
+| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not met on this revision: 11 of the 12 units and the top with the units as boxes proved equal, `u_verdict` undecided at its one-hour budget (two compare points of its byte count) on a machine shared with CI, where it took 822 s on the previous revision |
 | `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met on the revision before the flow table's flush-test repair: every unit and the top with the units as boxes. Not run on this revision, whose routed netlist `pnr-equiv` proves |
-| `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the routed netlist: the salted smoke test with 0 errors at cycle 2,171, every control output known for 200 cycles after reset |
+| `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the routed netlist of this revision: the salted smoke test with 0 errors at cycle 2,171, every control output known for 200 cycles after reset |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met: 99.0 % of lines (793 of 801), 99.5 % of branches (1,045 of 1,050), 146 of 146 cover points |
 | `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch, generated frames and translation | 13 proofs and 2 cover runs: delay line, verdict ring, label and RFC epoch, flow-table epoch, both FIFOs, output merge (`vmerge`) and translation (`vxlate`) unbounded, and on a 2-bucket, 2-way flow table forwarding bounded at depth 14, uniqueness at 18, the sequential reference at 17, with the SYN proxy at 16 (`ftab_proxy_p2`) and with action codes 5 to 7 at 15 (`ftab_codes`). Every one passed on this revision in a CI run on a clean clone, the longest `ftab_keep` in 1,613 s |
 | `formal-deep` (outside CI) | the same at greater depth | met on this revision: `ftab_forward_deep` (depth 15) in 1,523 s, `ftab_forward7` (17) in 525 s, `ftab_seq7` (20) in 442 s, `ftab_seq_proxy` (19) in 2,446 s, `ftab_forward_proxy` (14) in 804 s, and the covers of `ftab_reach_proxy` reached by step 17 |
-| `.ci/run` | CI in about half an hour (under 35 minutes on a clean clone on an idle 8-core machine) | not met: CI's own run passed in 3,553 s on the revision before the present schedule. The present schedule is estimated at about 3,130 s from measured job times, bound by about 27,100 s of processor time (see the known issues). A run on a clean clone of this revision with an empty HOME passed in 74 minutes on a machine shared with a layout and its equivalence jobs |
+| `.ci/run` | CI in about half an hour (under 35 minutes on a clean clone on an idle 8-core machine) | met on a run of a clean clone of this revision with an empty HOME: passed in 34 minutes 5 s (82 tests, 15 proofs, 46 mutant rows), on a machine shared with the layout's equivalence jobs |
 | `mutants` | every row killed, at most two waived | 46 rows: 44 killed by the tests they name and 2 waived (m17 and m47), every row on this revision |
 
 The reduced sizes of `make pnr` are a flow table of 32 buckets by 2
