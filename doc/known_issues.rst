@@ -159,7 +159,8 @@ design. Aimed at its SDC alone instead of 100 ps inside the clock, as
 every synthesis target now is, ``make syn-ftab`` missed by 167.0 ps over
 203 endpoints on this revision.
 
-CI runs longer than its target, as described under CI time below.
+A run of CI on a clean clone of this revision passed in 34 minutes, and
+the section CI time below gives its processor time.
 
 Layout at reduced size
 ----------------------
