@@ -64,7 +64,7 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 # Tests run by make test, each a test-NAME target, and those among them that
 # are known to fail. Every known failure has an entry in KNOWN_ISSUES.
 TESTS := prims prims_macros prims_4state
-KNOWN_FAIL :=
+KNOWN_FAIL := tb_smoke_4state tb_reset_edge1_4state tb_reset_short2_4state tb_reset_short3_4state
 KNOWN_ISSUES := doc/known_issues.rst
 
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(addprefix -I,$(INCLUDE_DIRS))
@@ -306,7 +306,7 @@ test-ftab_age: ftab-age
 # Top-level tests share one testbench build and one set of captures, made
 # here before the tests start
 TOP_TESTS := $(addprefix tb_,$(TB_TESTS)) $(addprefix review_,$(REVIEW_TESTS))
-TESTS += $(TOP_TESTS) tb-smoke-4state proxy_dryrun
+TESTS += $(TOP_TESTS) tb-smoke-4state $(TB_CHECKED_FOUR_STATE_TESTS) proxy_dryrun
 .PHONY: test-proxy_dryrun
 test-proxy_dryrun: proxy-dryrun
 $(foreach name,$(TB_TESTS),$(eval test-tb_$(name): tb-$(name)))

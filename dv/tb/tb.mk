@@ -111,6 +111,18 @@ TB_FOUR_STATE_FLAGS := $(TB_INCLUDES) -I$(VERILATOR_ROOT_DIR)/include/vltstd
 $(eval $(call four_state_test,tb-smoke-4state,tb_top,$(TB_LIST),$(TB_FOUR_STATE_C),$(TB_FOUR_STATE_FLAGS),+test=smoke +cases=$(abspath $(TB_GEN)) +sources=$(abspath $(TB_CASE_DIR))))
 test-tb-smoke-4state: tb-cases
 
+# The same build with the bound checkers, after the usual reset and after
+# short ones. The checkers see X before a short reset there instead of
+# random values. The one-edge power-up reset runs without a policy, which
+# takes too long to load in this simulator.
+TB_CHECKED_FOUR_STATE := smoke:8 reset_edge1:1 reset_short2:2 reset_short3:3
+define tb_checked_four_state
+$$(eval $$(call four_state_test,tb_$(1)_4state,tb_top,$$(TB_LIST),$$(TB_FOUR_STATE_C) $$(TB_DUT_SVA),$$(TB_FOUR_STATE_FLAGS),+test=$(1) +reset_cycles=$(2) +cases=$$(abspath $$(TB_GEN)) +sources=$$(abspath $$(TB_CASE_DIR))))
+test-tb_$(1)_4state: tb-cases
+endef
+$(foreach pair,$(TB_CHECKED_FOUR_STATE),$(eval $(call tb_checked_four_state,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
+TB_CHECKED_FOUR_STATE_TESTS := $(foreach pair,$(TB_CHECKED_FOUR_STATE),tb_$(word 1,$(subst :, ,$(pair)))_4state)
+
 # Long runs outside make test, on the same testbench build
 
 # Collision rate on the RTL: 27,852 SYNs fill the table to 85 %, then

@@ -399,6 +399,11 @@ TB_TEST(reset_short1)
     reset_short(1, 1);
 }
 
+TB_TEST(reset_edge1)
+{
+    reset_short(1, 0);
+}
+
 TB_TEST(reset_short2)
 {
     reset_short(2, 0);
