@@ -11,7 +11,32 @@ in ``KNOWN_FAIL`` in the Makefile, and gives the reason.
 Failing tests
 -------------
 
-No test is known to fail.
+``tb_smoke_4state``, ``tb_reset_edge1_4state``, ``tb_reset_short2_4state``, ``tb_reset_short3_4state``
+   These run the top-level testbench in the four-state simulator with the
+   bound checkers, which ``tb-smoke-4state`` leaves out: the smoke test
+   after the usual reset of 8 cycles, and the short reset tests after a
+   power-up reset of 1, 2 and 3 edges, each followed by resets of 1 to 3
+   cycles in mid-traffic (``reset_edge1`` is ``reset_short1`` without its
+   policy load). The testbench's own checks pass in all four, and the
+   checkers fire in two ways. In every one, from the first packets on,
+   ``a_operation``, ``a_canon`` and ``a_dir`` of the hash checker and
+   ``a_flags_current`` of the flow-table checker fire on almost every
+   operation (6,384 times in the smoke test at seed 1). The same
+   properties pass in every two-state run, and the cause has not been
+   found. After the short resets, properties fire at the edge that
+   releases the reset: 13 properties of the parser, slot, verdict and
+   control checkers at the release of the one-edge power-up reset, and
+   ``a_init_done_holds`` of the verdict checker (``cnt_init_done |=>
+   cnt_init_done``) at a reset of one cycle in mid-traffic. The simulator
+   evaluates ``disable iff (!aresetn)`` on the current value of
+   ``aresetn``, which the testbench releases with a nonblocking
+   assignment, so the release edge is not disabled and the attempt that
+   began before the reset ends there. Writing the condition as ``disable
+   iff (!$sampled(aresetn))`` would disable that edge in both simulators,
+   but the formal harnesses read the same checkers, and the change has
+   not been run through them. In the two-state simulator every checker
+   passes after resets of 1 to 3 cycles (``test-tb_reset_short1`` to
+   ``3``).
 
 Bounded flow-table proofs
 -------------------------
@@ -86,13 +111,12 @@ the assumption removes no case from the runs.
 properties of ``ftab_forward`` with the proxy harness of
 ``ftab_seq_proxy`` at depth 14, which checks the update stage for the
 operations entering in cycles 3 to 7. It passed on this revision in 804 s
-(777 s of processor time) at a load of 7 to 11. At this depth it found a
-fault of the check stage, since fixed: after a P2, an RST with an invalid
-cookie that removed the entry, a host insert of the key and a server's
-SYN+ACK in cycles 3 to 6, a second SYN+ACK in cycle 7 reached the update
-stage with window check 6 wrong (``a_checks_current``), because the check
-stage took the removed entry's DELTA. The flow-table testbench replays
-that order (``make test-ftab-quick``).
+(777 s of processor time) at a load of 7 to 11. The flow-table testbench
+(``make test-ftab-quick``) also runs the order that is hardest for the
+check stage: a P2, an RST with an invalid cookie that removes the entry,
+a host insert of the key and a server's SYN+ACK in cycles 3 to 6, and a
+second SYN+ACK in cycle 7, whose window check 6 (``a_checks_current``)
+must not take the removed entry's DELTA.
 
 No proof keeps ``a_flushed_behind``, the checker's assertion on the
 registered flush tests of the write-back entry, because each task keeps
@@ -146,18 +170,11 @@ TCP option walk of the port 1 parser (-41.3 ps, ``o1_pairs_reg`` into
 ``o2_start_reg``), whose stage O1 chains three merges whose selects each
 take the exit of the one before. The same parser path of port 0 meets
 with +179.5 ps in the same run, ``make syn-cookie`` meets with +231.0 ps
-and ``make syn-parse`` with +184.9 ps, and earlier revisions of the same
-RTL met with +33.1 ps and missed by 20.4 ps, so both are the least
-margins of their units in the whole design rather than new faults. This
-run is the first with loads and driving cells on the ports, and no port
-path comes within 200 ps of failing in it. A retiming of the option
-walk's stage O1 with the same latency and outputs gave ``make
-syn-parse`` +280.1 ps in a trial and is not in this revision. Every unit
-synthesis meets on this revision, ``make syn-ftab`` with +24.6 ps against
-the top's clock terms, and the flow table with +149.5 ps in the whole
-design. Aimed at its SDC alone instead of 100 ps inside the clock, as
-every synthesis target now is, ``make syn-ftab`` missed by 167.0 ps over
-203 endpoints on this revision.
+and ``make syn-parse`` with +184.9 ps, so both paths are the least
+margins of their units in the whole design. No port path comes within
+200 ps of failing in the run. Every unit synthesis meets on this
+revision, ``make syn-ftab`` with +24.6 ps against the top's clock terms,
+and the flow table with +149.5 ps in the whole design.
 
 A run of CI on a clean clone of this revision passed in 34 minutes, and
 the section CI time below gives its processor time.
@@ -285,12 +302,13 @@ m17
 m47
    The row lowers the start limit of the link meter by 1/256 byte, so a
    generated frame is refused while the meter stands exactly that far
-   below LINK_SLACK. It starts once the meter drains, or never while
-   LINK_RATE is 0, and either can break the specification's bound of
-   seven cycles on a waiting frame. A test written from the
-   specification could therefore kill the row, but it would have to set
-   the meter to that exact value, and none does. The fault is not
-   equivalent.
+   below LINK_SLACK. With a nonzero LINK_RATE the meter drains below the
+   lowered limit in the next cycle, so the refusal lasts one cycle. Only
+   with LINK_RATE at 0 does it last, and then the frame never starts,
+   which breaks the specification's bound of seven cycles on a waiting
+   frame. No register reads the meter, so a test has to reach that exact
+   value with timed LINK_RATE writes, which the specification places only
+   within two cycles, and none does. The fault is not equivalent.
 
 Weaknesses
 ----------
@@ -303,24 +321,24 @@ Runs outside CI
    runs shorter forms of the first three and the collision target is
    checked in CI by ``make test-model_placement`` only.
 
-Short resets in the four-state simulator
-   The bound checkers hold every property that reads sampled history
-   until that history lies after the last reset, and the short reset
-   tests pass in the two-state simulator. The four-state simulator
-   evaluates ``disable iff (!aresetn)`` on the current value of
-   ``aresetn``, which the testbench releases with a nonblocking
-   assignment, so it checks the last reset edge itself. After a reset of
-   one edge a property can then fire there on values from before the
-   reset, as a small test of one property showed. Every four-state test
-   uses the testbench's reset of 8 cycles, so none runs into this.
-   Writing the condition as ``disable iff (!$sampled(aresetn))`` behaved
-   the same in both simulators in that test, and is not applied to the
-   checkers yet.
+Checker gates after reset
+   The checkers of the hash, cookie, overlay, label and RFC units keep
+   their delay lines of valid bits without a reset, so their latency
+   properties are held for 14 to 34 cycles after every reset, where the
+   flow-table, response, parser and translation checkers reset theirs
+   and check from the first edge. A valid pulse that a short reset left
+   in one of those pipelines and that comes out in the held cycles would
+   not be caught. The slot checker's ``a_pkt_expected`` and
+   ``a_overrun_expected`` compare with reset reference registers but are
+   held for one cycle after reset. The RAM checkers' range assertions
+   rest on an ``armed`` flag that reset does not clear, so they rely on
+   the enables being low in reset. These were found by reading the
+   checkers, and no test shows a fault behind them.
 
 Synthesis margins
-   The margin of the whole design has moved by up to about 100 ps with
-   changes of the RTL elsewhere, and the worst path moves between the
-   flow table's update loop and the parsers' option walk. Synthesis
+   The margin of the whole design depends on the RTL of every unit, and
+   the worst path lies in the flow table's update loop, the parsers'
+   option walk or the cookie unit's SipHash rounds. Synthesis
    builds the whole design 100 ps inside the clock and reports the slack
    against the constraints, because it trades spare time for area until
    its own estimate is just met and leaves some fan-out trees to layout,
@@ -342,17 +360,17 @@ Flush tests of the write-back entry
    sequence of ``test-ftab-unit`` answers a flow one to four slots behind
    a write of its entry, on both sides of a flush of its rule, and it
    fails with either of two such faults planted in copies. The names
-   ``next_rule_*`` of ``rtl/ard_ftab_upd.v`` and the count of four
-   operations behind (a bare 4 in five files) still read as the earlier
-   one-behind form, the port list of ``u_upd`` in ``rtl/ard_ftab.v`` lost
-   its alignment to a concatenation of five lines, and a comment of
-   ``rtl/ard_ftab_store.v`` still speaks of a copy of the written way. None
-   of these changes the function, and they wait for the next change of the
+   ``next_rule_*`` of ``rtl/ard_ftab_upd.v`` suggest one operation behind
+   where four are meant, the count of four operations behind is a bare 4
+   in five files, the port list of ``u_upd`` in ``rtl/ard_ftab.v`` is not
+   aligned around a concatenation of five lines, and a comment of
+   ``rtl/ard_ftab_store.v`` speaks of a copy of the written way. None of
+   these changes the function, and they wait for the next change of the
    flow table, so that the synthesis and layout figures of this revision
    stand.
 
 Check-stage ports
-   The split of the flow table passes about 40 results of its check stage
+   The flow table passes about 40 results of its check stage
    (``ard_ftab_precheck``) through ``rtl/ard_ftab_fwd.v`` to
    ``rtl/ard_ftab.v`` as separate ports, where one bus of the check
    results would serve. It changes no function and waits for the next

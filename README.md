@@ -11,7 +11,7 @@ active-low reset (`aresetn`). The behaviour at the ports and registers is
 specified in [doc/interface.rst](doc/interface.rst), and software uses
 the register header [include/ard_regs.h](include/ard_regs.h).
 
-This revision is release 1.0 (see `VERSION`) with the SYN proxy added.
+This is release 1.0 (see `VERSION`).
 Every unit meets 450 MHz alone in synthesis, and the whole design misses
 by 51.4 ps in the cookie unit's SipHash rounds and by 41.3 ps in the TCP
 option walk of one parser. The layout at reduced size meets every check
@@ -96,7 +96,8 @@ sequence.
 | `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes, with host commands running | met: 8,500 frames per port at 148.80 Mpps, then 6,000 per port with 54 host commands, IMIX and random sizes, every output beat at entry + 96 and no overrun |
 | `tb-rate-full` (outside CI) | same, at least 50,000 packets per port | met: 52,000 frames per port with 704 host commands, 34,666 of them at 148.81 Mpps, every beat at entry + 96 and every verdict equal to the model's |
 | `test-tb_bigframe` | latency and exact counts for frames over 16 MiB | met: frames of 2^24 + 1 to 2^24 + 63 bytes and of 65,534 to 65,536 bytes amid 380 ordinary frames, every beat at entry + 96 and byte counters equal to the model's |
-| `test-tb_reset`, `test-tb_reset_state`, `test-tb_reset_short1` to `3` | a reset alone, in mid-traffic and with control work pending, from random initial state with assertions on, and an access in the first cycle after it | met: every register and counter back to its reset value, no stale completion or log record, transfers accepted in the first cycle after each reset, and no assertion firing after power-up and mid-traffic resets of 1, 2 and 3 cycles from random flop state |
+| `test-tb_reset`, `test-tb_reset_state`, `test-tb_reset_short1` to `3` | a reset alone, in mid-traffic and with control work pending, from random initial state with assertions on, and an access in the first cycle after it | met: every register and counter back to its reset value, no stale completion or log record, transfers accepted in the first cycle after each reset, and no assertion firing after power-up and mid-traffic resets of 1, 2 and 3 cycles from random flop state in the two-state simulator |
+| `test-tb_smoke_4state`, `test-tb_reset_edge1_4state`, `test-tb_reset_short2_4state`, `test-tb_reset_short3_4state` | the same tests in the four-state simulator with the checkers bound | not met: the testbench's checks pass, but checkers of the hash and flow table fire on almost every operation, and others at the edge that releases a short reset (see the known issues) |
 | `test-tb_commit`, `test-tb_overlay` | every packet classified under one epoch, overlay live from the next slot | met: 3 commits and 24 overlay writes under line-rate traffic |
 | `test-review_idle` | idle entry removed no earlier than its timeout, no later than 60 us after | met: found at age 1,000 us and gone at 1,001 us with a timeout of 1,000 us |
 | `test-tb_ageing` | same, packet and host entries | met: removed 2.2 to 3.6 us after expiry |
@@ -109,7 +110,7 @@ sequence.
 | `test-tb_proxy_cookie`, `test-tb_proxy_setup`, `test-tb_proxy_modes` | bad cookies, key rotations, resends, server RST, timeouts, flush, host insert, commits and revalidation, reset in mid-handshake | met |
 | `test-tb_proxy_load` | latency and no loss under a SYN flood at 148.8 Mpps, link meter respected | met: 27,056 SYNs on port 0 at 148.81 Mpps against 6,000 frames on port 1 with 771 host commands, every forwarded beat at entry + 96. 26 cookies were sent, because line-rate traffic on port 1 leaves them little link time |
 | `tb-proxy-load-full` (outside CI) | same, at least 50,000 packets per port | met: 222,668 SYNs and 50,000 frames with 6,557 host commands, every forwarded beat at entry + 96 |
-| `test-tb_proxy_mix` | proxied and ordinary connections at random on both ports, every frame equal to the model's | met at seeds 1 to 3: at seed 1, 57,866 frames, 515 proxied and 513 direct connections and 5,043 generated frames |
+| `test-tb_proxy_mix` | proxied and ordinary connections at random on both ports, every frame equal to the model's | met: 57,866 frames, 515 proxied and 513 direct connections and 5,043 generated frames |
 | `test-tb_proxy_mix_race` | a cookie ACK and the server's SYN+ACK in the next slot | met: the window update carries the cookie + 1 |
 | `tb-proxy-mix-full` (outside CI) | same as `test-tb_proxy_mix`, 1,000 clients over 4,000,000 cycles | met: 743,163 frames, 7,696 proxied and 10,092 direct connections, every frame, verdict and statistic equal to the model's |
 | `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met: worst setup slack -51.4 ps over 8 endpoints, 4 in the SipHash half rounds of the cookie unit (`g_half[23]` into `g_half[24]`) and 4 in the TCP option walk of the port 1 parser (-41.3 ps, `o1_pairs_reg` into `o2_start_reg`; the same path of port 0 meets with +179.5 ps), 1,769,537 cells and 3,640 RAM macros in 2.65 mm2, with the ports loaded and driven. The flow table meets with +149.5 ps in the same run |
