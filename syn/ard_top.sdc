@@ -60,13 +60,14 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
 set_load 5 [concat $stream_ready $stream_out $log_out $axil_out [get_ports irq]]
 
 # Reset
-# The synchronous reset fans out to every control register on one net that
-# is not buffered before placement. Synthesis and the layout steps up to
-# placement therefore time data pins only, and the paths from aresetn are
-# false here. The layout removes this exception at the clock tree step,
-# once placement has buffered the net, reads the constraints of the paths
-# from aresetn to the outputs (ard_top_reset.sdc beside this file), and
-# signs off with every path from aresetn timed at both corners.
+# Synthesis drives the synchronous reset into the units through an inverter
+# pair and a few buffers sized without wires, and placement rebuilds that
+# tree for its placed load. Synthesis and the layout steps up to placement
+# therefore time data pins only, and the paths from aresetn are false here.
+# The layout removes this exception at the clock tree step, reads the
+# constraints of the paths from aresetn to the outputs (ard_top_reset.sdc
+# beside this file), and signs off with every path from aresetn timed at
+# both corners.
 set_input_delay -clock aclk_virtual -max 550 [get_ports aresetn]
 set_input_delay -clock aclk_virtual -min 50 [get_ports aresetn]
 set_false_path -from [get_ports aresetn]

@@ -12,5 +12,5 @@ set_input_delay -clock aclk -min 40 $data_inputs
 set_output_delay -clock aclk -max 150 [all_outputs]
 set_output_delay -clock aclk -min 0 [all_outputs]
 
-# The reset is not buffered before placement, so it is left untimed here
+# Only data pins are timed before placement, as in the top constraints
 set_false_path -from [get_ports aresetn]

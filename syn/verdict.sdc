@@ -20,5 +20,5 @@ set stream_out [get_ports {m_axis0_* m_axis1_* m_axis_log_tdata* m_axis_log_tkee
 set_output_delay -clock aclk -max 550 $stream_out
 set_output_delay -clock aclk -min 0 $stream_out
 
-# The reset is not buffered before placement, so it is left untimed here
+# Only data pins are timed before placement, as in the top constraints
 set_false_path -from [get_ports aresetn]
