@@ -323,7 +323,7 @@ each bucket carries per-way live bits and a live count.
 The unit assumes that two packet operations of one port enter at least
 three cycles apart, as the slot rotation issues them, and its bound
 checker asserts it. The update stage relies on this assumption, because
-a cookie ACK that creates an entry (P2), the server's SYN+ACK (P8) and a
+a cookie ACK that creates an entry (P2), the server's packet of P8 and a
 client's packet of the same flow in three adjacent cycles would give the
 client's packet a delta formed from the DELTA read before the P2.
 
@@ -383,9 +383,9 @@ firewall and the SYN proxy's PXY, DELTA, MSSC, CWS and SENT. A bucket of
 eight ways is therefore 5,800 bits wide. The proxy rows sit in
 ``ard_state`` beside the other verdict rows, and their arithmetic obeys
 the loop rule like the rest. The precompute stages form the delta that a
-server's SYN+ACK would write (SEQ less the cookie held in DELTA, or less
-the cookie of a P2 one or two ahead, whose entry the read does not hold
-yet), the compares of a retransmitted cookie ACK against the stored
+server's packet of P8 would write (SEQ less the cookie held in DELTA, or
+less the cookie of a P2 one or two ahead, whose entry the read does not
+hold yet), the compares of a retransmitted cookie ACK against the stored
 entry and against the entry that a P2 one ahead creates, and the resend
 compare of now - SENT against PX_RESEND. The difference now - SENT is
 formed a stage before its compare, from the entry as the operation three
@@ -396,22 +396,21 @@ and the limit against C.MAXEND, both the cookie ACK's SEQ) and the
 liveness under the timeout of a host insert one ahead, which keeps SEEN,
 are made beside the others and picked in the loop.
 
-The server's packets are tracked with their own sequence numbers and
-the client's with ACK + DELTA, so each window record stays in the
-numbers of its own side. The window checks that use a client's
-acknowledgment are made three times: untranslated, with the stored
-delta, and with the delta that a server's SYN+ACK one ahead writes. The
-acknowledgment plus each delta is formed a stage early, and the window
-limit plus the delta is compared in carry-save form. The stored delta is
-taken both as read and as the write two ahead left it, and the limit
-plus each delta is added at every scale, so the write two ahead and the
-scale pick finished compares and sums. These adds and those of the
-acknowledgment are made in 16-bit halves, with the upper half picked by
-the lower carry. The limit that the operation one ahead writes into the
-other record is registered already translated or not, so no select
-precedes the compares that use it. The loop picks one
-result by the entry's PXY, ORIG and STATE fields and by the write one
-ahead.
+The server's packets are tracked with their own sequence numbers and the
+client's with ACK + DELTA, so each window record stays in the numbers of
+its own side. The window checks that use a client's acknowledgment are
+made three times: untranslated, with the stored delta, and with the
+delta that a server's packet of P8 one ahead writes. The acknowledgment
+plus each delta is formed a stage early, and the window limit plus the
+delta is compared in carry-save form. The stored delta is taken both as
+read and as the write two ahead left it, and the limit plus each delta
+is added at every scale, so the write two ahead and the scale pick
+finished compares and sums. These adds and those of the acknowledgment
+are made in 16-bit halves, with the upper half picked by the lower
+carry. The limit that the operation one ahead writes into the other
+record is registered already translated or not, so no select precedes
+the compares that use it. The loop picks one result by the entry's PXY,
+ORIG and STATE fields and by the write one ahead.
 
 Only a forwarded packet is translated. The new number (ACK + DELTA or
 SEQ - DELTA) and the descriptor's sums are formed after the first output
