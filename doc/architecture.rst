@@ -601,8 +601,8 @@ and the flow table with its state function alone with its bucket RAMs as
 black boxes (``make syn-ftab``, 2,222 ps). The parser and the label
 search are also synthesized alone (``make syn-parse``,
 ``make syn-label``, 2,222 ps), and so are the cookie unit
-(``make syn-cookie``, 2,222 ps, aimed 100 ps inside the clock as the
-whole design is) and one frame builder (``make syn-resp``), whose
+(``make syn-cookie``, 2,222 ps) and one frame builder
+(``make syn-resp``), whose
 constraints leave 900 ps before its request word for the queue's read
 multiplexer and take ``frame_pop`` 1,000 ps into the cycle. The
 parser's constraints keep the top's
@@ -615,11 +615,11 @@ layout runs at reduced sizes and is described in the known issues.
 
 The figures of this revision are in the README's table of measured
 results, and the known issues list every timing target that is missed.
-``make synth`` builds the whole design 100 ps inside the clock and gives
-its slack against the constraints, because synthesis trades spare time
-for area until its own estimate is just met and leaves some fan-out
-trees to layout. The margins move by some 100 ps between runs with
-unrelated changes, as the known issues describe.
+``make synth`` and every unit synthesis build their design 100 ps inside
+the clock and give their slack against the constraints, because
+synthesis trades spare time for area until its own estimate is just met
+and leaves some fan-out trees to layout. The margins move by some 100 ps
+between runs with unrelated changes, as the known issues describe.
 
 That synthesis builds an adder as a ripple chain unless its path is
 critical, so the pipeline is arranged for it. Every stage holds at most
@@ -675,10 +675,7 @@ merges the low halves of its older forwarding sources (the RAM word and
 stages D to F) one stage early, so that its one-cycle loop holds only a
 two-way choice and the 32-bit add.
 
-Each stage of the cookie unit holds one 64-bit add and its xor. Aimed at
-the clock itself, synthesis left the add of one half round as a ripple
-chain with a short lookahead and missed by 27.3 ps on one endpoint, so
-``make syn-cookie`` aims 100 ps inside the clock as ``make synth`` does.
+Each stage of the cookie unit holds one 64-bit add and its xor.
 
 The verdict unit is synthesized whole with its two frame builders and
 its RAMs as macros (``make syn-verdict``). Its link meter adds each
