@@ -94,10 +94,9 @@ readings of the RTL against the interface specification.
      - No arithmetic in the loop. Compares against the stored value and
        the candidate from the operation ahead are made before the loop,
        and live bits and counts are carried.
-     - ``make synth``, which meets the clock with +20.5 ps, the update
-       loop not among its paths within 100 ps, and ``make syn-ftab``,
-       which misses on this revision outside the loop (see the known
-       issues)
+     - ``make synth``, in which the flow table meets the clock with
+       +149.5 ps, and ``make syn-ftab``, which meets with +24.6 ps
+       (figures in the README)
    * - DR-11
      - 2,048 disjoint source prefixes without a wildcard need 2,049
        classes with "no prefix", one more than 11 bits hold.

@@ -770,7 +770,7 @@ static void cookie_rst(ard_ftab *t, const ard_flow_op *op,
     res->desc.seq_a = op->key.ack;
 }
 
-/* The two frames of P8 and P11 from S's SYN+ACK; c_rec is C's record
+/* The two frames of P8 and P11 from S's SYN and ACK; c_rec is C's record
  * before the packet */
 static void estab_frames(ard_flow_op_result *res, const ard_flow_op *op,
                          const ard_window *c_rec, uint32_t delta,
@@ -929,7 +929,7 @@ static int proxy_hit(const ard_flow_op *op, const lookup *l,
     }
 
     if (e->state == ARD_ST_PROXY_SYN_SENT) {
-        /* P8: the server's SYN+ACK opens the connection */
+        /* P8: the server's SYN and ACK open the connection */
         if (syn && ack && !rst && key->ack == c_rec.end) {
             ard_tcp_seg seg = segment(key);
             ard_window *s_rec = &e->wr[l->side];
@@ -969,7 +969,7 @@ static int proxy_hit(const ard_flow_op *op, const lookup *l,
         return 1;
     }
 
-    /* P11: a retransmitted SYN+ACK from S sends both frames again */
+    /* P11: a repeated SYN and ACK from S send both frames again */
     if (!from_client && syn && ack && !rst &&
         (e->state == ARD_ST_ESTABLISHED || e->state == ARD_ST_CLOSING ||
          e->state == ARD_ST_CLOSED)) {
