@@ -268,11 +268,10 @@ the top hands it, then the top with every unit as a black box in both
 designs. ``make pnr-equiv-synth`` runs the same jobs on the netlist of
 synthesis with the units kept. Each job has two threads, 8 GB and one
 hour. On the routed netlist of this revision every job passes except
-``u_verdict``, which ended undecided (exit 2) at its one-hour budget on
-two compare points of the beat's byte count, run on a machine shared
-with a CI run. It passed in 822 s on the previous revision. A rerun on
-an idle machine, or with a longer budget, has not been done. ``make pnr-equiv-synth`` passed on the revision before the flow
-table's flush-test repair and has not run on this one.
+``u_verdict``, which ended undecided (exit 2) in both of its runs: at its
+one-hour budget on a machine shared with a CI run, and at 3,300 s on an
+otherwise idle machine, with 6 compare points of the beat's byte count
+left open. ``make pnr-equiv-synth`` has not run on this revision.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the
