@@ -142,17 +142,31 @@ Tests
    * - ``reduced_window``
      - A second build of the top-level testbench with the table sizes of
        the layout (``REDUCED_PARAMS``), whose model has the same flow-table
-       size and shorter init sweeps. On every table of the shadow bank the
-       last entry is written and read back, while a write of two entries
-       from the last, a write or read one past the end are refused and a
-       sentinel in entry 0 stays. T1 goes through the same steps first,
-       entry 15 written with 0x1111 and then refused 0x2222. An overlay
-       write and read at
-       index 17 must be refused, leaving the staging words and slot 1,
-       before slot 1 takes a rule, and the counters at 63 and 64 must
-       behave as at 4,351 and 4,352 of the full size. A policy of four
-       rules with wildcard addresses, whose indices all fit 16 entries,
-       then classifies 30 ICMP echo replies and protocol-0 packets
+       size and shorter init sweeps. T1 of bank 1 first has entry 15
+       written with 0x1111 and then refused 0x2222. Every table is then
+       taken through both banks, bank 1 as the shadow bank before the
+       commit and bank 0 after it. In the shadow bank a fill that ends at
+       the last entry and a write of the last entry are taken, and writes
+       of two entries from the last, from three before the end past it,
+       at the first entry past the end (count 1 and 0), at the depth plus
+       the last entry, at the largest address and of one entry more than
+       the table are refused. Each entry written and a sentinel in entry 0
+       read back unchanged in every word. Reads at those addresses past
+       the end are refused and leave the staging words. In the active bank
+       every write is refused, the last entry reads back (the policy's
+       entry after the commit), and reads past the end are refused. A
+       write whose address and count carry past 18 bits is refused. An
+       overlay write and read at index 16, 17 and 255 are refused, leaving
+       the staging words and the slot the index wraps to, before slots 1
+       and 15 take rules. CNT_RULE and CNT_CLEAR of rule 63 are taken, and
+       64, 67, 4,351, 4,352, 4,354 and 8,191 are refused with the
+       snapshot and counters kept, while a CNT_CLEAR with ALL clears every
+       counter whatever its rule field holds. FLOW_FLUSH removes the host
+       entries of rules 4,351 and 64 and refuses 4,352 and 8,191, leaving
+       those of rules 63 and 256. A policy of four rules with wildcard
+       addresses, whose indices all fit 16 entries, classifies 30 ICMP
+       echo replies and protocol-0 packets, and the counters of rules 0 to
+       3 and 63 follow the model
    * - ``reduced_smoke``
      - The ``smoke`` test on the same build
    * - ``reset_short1``, ``reset_short2``, ``reset_short3``
