@@ -61,16 +61,16 @@ def main():
     loads = {}
     slews = {}
     unrouted = None
-    seen = []
+    seen = set()
     for line in signoff_path.read_text().splitlines():
         corner = re.fullmatch(r"corner (\S+) setup (\S+) hold (\S+)", line)
         reset = re.fullmatch(r"reset (\S+) setup (\S+) hold (\S+)", line)
         port = re.fullmatch(r"(load|slew) (\S+) (\S+) (\S+)", line)
         count = re.fullmatch(r"unrouted (\d+)", line)
-        key = line.split()[:2] if (corner or reset or port) else line.split()[:1]
+        key = tuple(line.split()[:2 if (corner or reset or port) else 1])
         if key in seen:
             fail(f"repeated line in {signoff_path}: {line!r}")
-        seen.append(key)
+        seen.add(key)
         if corner:
             corners[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
         elif reset:
