@@ -326,6 +326,20 @@ predicted count.
        the cookie ACK on port 1 and the server's SYN+ACK on port 0 in one
        cycle, so that the ACK makes the entry (P2) in the slot before the
        SYN+ACK's (P8)
+   * - ``tb_link_meter``
+     - The start limit of the link meter to the 1/256 byte on ``m_axis1``,
+       with LINK_SLACK at 100 bytes. In every round LINK_RATE is 0 while
+       a 77-byte UDP frame of port 1 sets the meter to 101 bytes and a
+       SYN of port 0 queues its cookie. LINK_RATE is then set to a drain
+       rate and, a counted number of cycles later, back to 0, so that the
+       meter holds a value that the round computes. Nine rounds at 2/256
+       bytes per cycle, whose even values the limit splits the same way
+       with or without its last 1/256 byte, find how many cycles later the
+       second write lands than the first. Five rounds at 1/256 bytes per
+       cycle then hold the meter from 1/256 byte above to 3/256 below the
+       limit, one of them exactly 1/256 below. The cookie must start
+       within seven cycles of the held value below the limit, and never
+       while the meter is at or above it
    * - ``proxy_dryrun``
      - The same captures through the model alone, without the design:
        every marked reason, statistic, flow state and command result, and
@@ -353,6 +367,16 @@ came back after their entry had timed out, 8 retransmitted ACKs re-sent
 the SYN to the server, and no generated frame was dropped. The run took
 350 s of processor time, of which the two policy loads (836,000 cycles)
 take about 140 s.
+
+``tb_link_meter`` passed at seed 1. Its calibration rounds found that
+both LINK_RATE writes of a round land the same number of cycles after
+their accepts. The cookie waited through the holds at 25,601 and
+25,600/256 bytes and left 6 cycles after the release, and with the
+meter held at 25,599/256 bytes it left 4 cycles after the accept of the
+hold write. The test relies on every LINK_RATE write with the same bus
+timing landing the same number of cycles after its accept, at rates 1
+and 2 alike, which the specification does not state. It took 2 minutes of processor time, nearly
+all of it in the policy load (412,000 cycles).
 
 Runs outside make test
 ----------------------
@@ -716,7 +740,8 @@ Features
        ``cp_px_p9``, ``cp_px_p10``, ``cp_px_p11``, ``cp_px_p12_client``,
        ``cp_px_p12_server``, ``cp_px_row9_rst``
    * - Generated-frame queues, output merge and link meter
-     - ``vdgen``, ``vdgen_builder``, ``tb_proxy``, ``tb_proxy_load``
+     - ``vdgen``, ``vdgen_builder``, ``tb_proxy``, ``tb_proxy_load``,
+       ``tb_link_meter``
      - ``cp_gen_push_both``, ``cp_gen_queue_full_drop``,
        ``cp_merge_start_one_beat``, ``cp_merge_start_two_beats``,
        ``cp_merge_defer_meter``, ``cp_merge_defer_line``,
