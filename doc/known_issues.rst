@@ -288,7 +288,7 @@ those bits.
 Waived mutant rows
 ------------------
 
-Two rows of the mutation table are waived, the most that the flow
+One row of the mutation table is waived, of the two that the flow
 allows.
 
 m17
@@ -297,17 +297,6 @@ m17
    boundaries are compared in 32-bit chunks as the node leaves its RAM,
    eqy leaves 3 of 128 partitions of the RAM word (``node_next`` of
    levels 2 to 4) unproved, so ``make mutants-prove`` fails on it.
-
-m47
-   The row lowers the start limit of the link meter by 1/256 byte, so a
-   generated frame is refused while the meter stands exactly that far
-   below LINK_SLACK. With a nonzero LINK_RATE the meter drains below the
-   lowered limit in the next cycle, so the refusal lasts one cycle. Only
-   with LINK_RATE at 0 does it last, and then the frame never starts,
-   which breaks the specification's bound of seven cycles on a waiting
-   frame. No register reads the meter, so a test has to reach that exact
-   value with timed LINK_RATE writes, which the specification places only
-   within two cycles, and none does. The fault is not equivalent.
 
 Weaknesses
 ----------
@@ -502,6 +491,17 @@ SYN proxy captures
    made for step 63 and stale steps 1 and 2. A reset with generated
    frames still queued is not run, since the runner waits for every
    predicted frame before a reset.
+
+Link meter test
+   ``tb_link_meter`` calibrates the delay of a LINK_RATE write from its
+   own rounds and then assumes that every such write takes effect the same
+   number of cycles after it is accepted, at every rate, where the
+   specification only says within two cycles. It checks output 1 alone,
+   with one LINK_SLACK value. The generator's own start check in
+   ``dv/tb/tb_gen.c`` applies a LINK_RATE write when the test resumes after
+   the write's response, not when the design does, so its meter can be off
+   by a few cycles of drain after a rate change, which could give a false
+   alarm or a miss in a test that changes the rate under traffic.
 
 Random proxy mix
    ``tb_proxy_mix`` applies keys, commits and changes LINK_SLACK only

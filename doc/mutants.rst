@@ -279,7 +279,17 @@ that a unit test caught only at its watchdog got one in
   phase-0 table and expects the window idle after exactly those writes,
   and it killed the row in 6 s.
 
-Two rows are waived:
+One row survived the unit tests and got a top-level test:
+
+* m47 lowers the start limit of the link meter by 1/256 byte. A frame is
+  then refused while the meter stands exactly 1/256 byte below
+  LINK_SLACK, and it starts once the meter drains, or never while
+  LINK_RATE is 0. ``test-tb_link_meter`` holds the meter at each value
+  from 2 above to 2 below the limit with LINK_RATE at 0, and expects the
+  queued cookie to start within the interface specification's bound of
+  seven cycles whenever the meter is below the limit.
+
+One row is waived:
 
 * m17 changes the reset value of ``out_bank_reg`` in every label search
   level. The bank bit travels beside the valid bit, and every reader
@@ -288,12 +298,6 @@ Two rows are waived:
   nets unmatched, and it leaves 3 of 128 partitions (``node_next`` of
   levels 2 to 4) unproved since the boundary compares were split into
   32-bit chunks, so ``make mutants-prove`` fails on it.
-* m47 lowers the start limit of the link meter by 1/256 byte. A frame is
-  then refused while the meter stands exactly 1/256 byte below
-  LINK_SLACK, and it starts once the meter drains, or never while
-  LINK_RATE is 0. That can break the interface specification's bound of
-  seven cycles on a waiting frame, but no test sets the meter to that
-  exact value, and the fault is not equivalent.
 
 Results
 -------
@@ -310,7 +314,8 @@ unit has since taken the build's table, overlay and counter sizes. The
 rows whose tests read it (m03, m06, m13, m14, m19, m20, m21, m23, m26, m32
 and m43) were run again on this revision with ``MUTANT_SELECT``, and all
 were killed, in 10 s to 67 s each. No other row's test reads the files
-that changed. The status column of the table holds the outcome of the last
+that changed. m47, waived in that run, was then run alone against
+``test-tb_link_meter``, which killed it in 622 s. The status column of the table holds the outcome of the last
 run of each row, and the table below says how each row was caught.
 
 .. list-table::
@@ -567,8 +572,8 @@ run of each row, and the table below says how each row was caught.
      - verdict
      - data
      - constant
-     - ``test-vdgen``
-     - waived, a start refused at one meter value that no test sets
+     - ``test-tb_link_meter``
+     - cookie waits past the bound with the meter 1/256 byte below LINK_SLACK
    * - m48
      - state
      - control

@@ -453,9 +453,8 @@ Mutants and proofs
 a copy of the RTL. The table holds 30 rows of the main draw and four rows
 each of the cookie unit, the frame builder, the output merge with link
 meter and the proxy rows. Every row that ran on the current RTL was
-killed, except the two that are waived (m17, whose equivalence proof no
-longer finishes, and m47, which refuses a start at one meter value that
-no test sets). The mutation document says which rows ran on which RTL. ``make formal`` runs the proofs of CI and
+killed, except m17, which is waived because its equivalence proof no
+longer finishes. The mutation document says which rows ran on which RTL. ``make formal`` runs the proofs of CI and
 ``make formal-deep`` the deeper ones outside CI, both listed in the
 formal proofs document.
 
