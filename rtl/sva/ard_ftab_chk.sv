@@ -178,7 +178,9 @@ module ard_ftab_chk #(
       expected_key_equal[s] = entry[`ARD_FE_KEY_LSB+:`ARD_CANON_W] == u_canon;
     end
     view_ok  = u_view == expected_view;
-    flags_ok = u_live == expected_live && u_key_equal == expected_key_equal;
+
+    // Key flags of a scan or flush are never read, and its key is undefined
+    flags_ok = u_live == expected_live && (!u_key_op || u_key_equal == expected_key_equal);
   end
 
   // Allow one, two or four tables

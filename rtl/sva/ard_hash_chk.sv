@@ -132,18 +132,43 @@ module ard_hash_chk (
         LAT
     );
 
+  // Fields that the kind of operation defines
+  logic [ `ARD_OP_W-1:0] hop_kind;
+  logic                  key_op;
+  logic                  host_op;
+  logic [`ARD_OPB_W-1:0] defined_fields;
+
+  assign hop_kind = `ARD_OPB_KIND(hop_data);
+  assign key_op = hop_kind == `ARD_OP_PKT || hop_kind == `ARD_OP_INSERT ||
+      hop_kind == `ARD_OP_QUERY || hop_kind == `ARD_OP_DELETE;
+  assign host_op = hop_kind == `ARD_OP_INSERT || hop_kind == `ARD_OP_QUERY ||
+      hop_kind == `ARD_OP_DELETE || hop_kind == `ARD_OP_FLUSH;
+
+  // Skip fields this kind never reads, copied from a command register unset before any command
+  always_comb begin
+    defined_fields = '1;
+    if (!key_op) begin
+      `ARD_OPB_KEY(defined_fields) = '0;
+    end
+    if (!host_op) begin
+      `ARD_OPB_HSTATE(defined_fields) = '0;
+      `ARD_OPB_HTMO(defined_fields)   = '0;
+      `ARD_OPB_HRULE(defined_fields)  = '0;
+    end
+  end
+
   a_operation :
   assert property (@(posedge aclk) !aresetn || !hop_valid || since_reset < LAT ||
-                   hop_data == data_history[LAT])
+                   ((hop_data ^ data_history[LAT]) & defined_fields) == '0)
   else $error("ard_hash: operation changed on its way");
 
   // Lower endpoint first, side set when the source is the higher one
   a_canon :
-  assert property (@(posedge aclk) !aresetn || !hop_valid || hop_canon == expect_canon)
+  assert property (@(posedge aclk) !aresetn || !hop_valid || !key_op || hop_canon == expect_canon)
   else $error("ard_hash: canonical key differs from the ordered endpoints");
 
   a_dir :
-  assert property (@(posedge aclk) !aresetn || !hop_valid || hop_dir == expect_dir)
+  assert property (@(posedge aclk) !aresetn || !hop_valid || !key_op || hop_dir == expect_dir)
   else $error("ard_hash: side %0b, expected %0b", hop_dir, expect_dir);
 
   // Bucket indices against the byte-serial reference, or the scanner index
