@@ -238,7 +238,8 @@ an expected placement.
        closely spaced operations on one bucket act as if applied one at a
        time
      - ``a_view_current`` in ``ard_ftab_chk``
-   * - The key and live flags of the update stage match the buckets it sees
+   * - The live flags of the update stage, and its key flags for an
+       operation that carries a key, match the buckets it sees
      - ``a_flags_current`` in ``ard_ftab_chk``
    * - The TCP window checks and window values that earlier stages prepared
        match those of the entry the update stage really hits

@@ -11,21 +11,14 @@ in ``KNOWN_FAIL`` in the Makefile, and gives the reason.
 Failing tests
 -------------
 
-``tb_smoke_4state``, ``tb_reset_edge1_4state``, ``tb_reset_short2_4state``, ``tb_reset_short3_4state``
+``tb_reset_edge1_4state``, ``tb_reset_short2_4state``, ``tb_reset_short3_4state``
    These run the top-level testbench in the four-state simulator with the
-   bound checkers, which ``tb-smoke-4state`` leaves out: the smoke test
-   after the usual reset of 8 cycles, and the short reset tests after a
-   power-up reset of 1, 2 and 3 edges, each followed by resets of 1 to 3
-   cycles in mid-traffic (``reset_edge1`` is ``reset_short1`` without its
-   policy load). The testbench's own checks pass in all four, and the
-   checkers fire in two ways. In every one, from the first packets on,
-   ``a_operation``, ``a_canon`` and ``a_dir`` of the hash checker and
-   ``a_flags_current`` of the flow-table checker fire on almost every
-   operation (6,384 times in the smoke test at seed 1). The same
-   properties pass in every two-state run, and the cause has not been
-   found. After the short resets, properties fire at the edge that
-   releases the reset: 13 properties of the parser, slot, verdict and
-   control checkers at the release of the one-edge power-up reset, and
+   bound checkers after a power-up reset of 1, 2 and 3 edges, each
+   followed by resets of 1 to 3 cycles in mid-traffic (``reset_edge1`` is
+   ``reset_short1`` without its policy load). The testbench's own checks
+   pass in all three, but properties fire at the edge that releases the
+   reset: 13 properties of the parser, slot, verdict and control checkers
+   at the release of the one-edge power-up reset, and
    ``a_init_done_holds`` of the verdict checker (``cnt_init_done |=>
    cnt_init_done``) at a reset of one cycle in mid-traffic. The simulator
    evaluates ``disable iff (!aresetn)`` on the current value of
@@ -36,7 +29,8 @@ Failing tests
    but the formal harnesses read the same checkers, and the change has
    not been run through them. In the two-state simulator every checker
    passes after resets of 1 to 3 cycles (``test-tb_reset_short1`` to
-   ``3``).
+   ``3``). The smoke test after the usual reset of 8 cycles
+   (``test-tb_smoke_4state``) passes with the same checkers.
 
 Bounded flow-table proofs
 -------------------------
@@ -533,6 +527,21 @@ Small flow-table configurations
    which raised no assertion. The smoke test does not pass there, because
    several of its directed cases expect an insert where the smaller table
    is already full.
+
+Operation fields left to the command register
+   The slot fills the key of every scan and flush, and the host state,
+   timeout and rule of every packet and scan, from the running command of
+   the command sequencer. That register holds data only and is not reset,
+   so before the first host flow command these fields are unknown in the
+   four-state simulator (and random in silicon). No result of those kinds
+   depends on them, so the hash checker compares the key, canonical key and
+   side only for packets, inserts, queries and deletes, and the host
+   arguments only for host commands, and the flow-table checker compares
+   key flags only for the kinds that carry a key. In the four-state smoke
+   test no unknown value reached a bucket write, a verdict, a host result,
+   a descriptor or a statistic. A later change that reads one of these
+   fields for another kind is caught only where it changes a result that
+   a test compares.
 
 Checkers under random start values
    Verilator 5.052 fails an assertion of the form ``(a |-> b) and (c |->
