@@ -71,22 +71,26 @@ module ard_parse_chk #(
 
   // Source rules: tkeep contiguous from byte 0, full except on the last beat
   a_keep_contiguous :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      accept |-> (s_axis_tkeep != '0) && ((s_axis_tkeep & (s_axis_tkeep + 1'b1)) == '0))
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) accept |-> (s_axis_tkeep != '0) && ((s_axis_tkeep & (s_axis_tkeep + 1'b1)) == '0))
   else $error("ard_parse %0d: tkeep not contiguous", PORT);
 
   a_keep_full :
-  assert property (@(posedge aclk) disable iff (!aresetn) accept && !s_axis_tlast |-> &s_axis_tkeep)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) accept && !s_axis_tlast |-> &s_axis_tkeep)
   else $error("ard_parse %0d: short beat before tlast", PORT);
 
   a_valid_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid)
   else $error("ard_parse %0d: tvalid dropped before the transfer", PORT);
 
   // Exactly one key per packet, D cycles after its first beat
   a_key_timing :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid == first_history[D])
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) key_valid == first_history[D])
   else
     $error(
         "ard_parse %0d: key_valid %0b, first beat %0d cycles earlier %0b",
@@ -97,38 +101,48 @@ module ard_parse_chk #(
     );
 
   a_key_after :
-  assert property (@(posedge aclk) disable iff (!aresetn) first_accept |-> ##D key_valid)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) first_accept |-> ##D key_valid)
   else $error("ard_parse %0d: no key %0d cycles after a first beat", PORT, D);
 
   // Keys in packet order, PSEQ counting from 0 after reset
   a_key_order :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid |->
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid |->
   `ARD_KEY_PSEQ(key_data)
   == key_count)
   else $error("ard_parse %0d: PSEQ %0d, expected %0d", PORT, `ARD_KEY_PSEQ(key_data), key_count);
 
   // Only the newest packet in the pipeline can still be receiving beats
   a_one_open :
-  assert property (@(posedge aclk) disable iff (!aresetn) $onehot0(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) $onehot0(
       track_open
   ) && ((track_open & ~track_valid) == '0))
   else $error("ard_parse %0d: open packets %b in stages %b", PORT, track_open, track_valid);
 
   // Field rules of every key
   a_exc_known :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid |->
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid |->
   `ARD_KEY_EXC(key_data)
   <= `ARD_EXC_LATE)
   else $error("ard_parse %0d: unknown exception %0d", PORT, `ARD_KEY_EXC(key_data));
 
   a_exc_zero :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid && (
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && (
   `ARD_KEY_EXC(key_data)
   != `ARD_EXC_NONE) |-> (key_data & ~KEEP_MASK) == '0)
   else $error("ard_parse %0d: exception key with fields set", PORT);
 
   a_ipv4_aligned :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid && (
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && (
   `ARD_KEY_EXC(key_data)
   == `ARD_EXC_NONE) && !
   `ARD_KEY_FAM(key_data)
@@ -140,7 +154,9 @@ module ard_parse_chk #(
   else $error("ard_parse %0d: IPv4 address not left-aligned", PORT);
 
   a_wscale :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid |-> (
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid |-> (
   `ARD_KEY_WSCALE(key_data)
   <= 4'd14) && (
   `ARD_KEY_WSOK(key_data)
@@ -156,7 +172,9 @@ module ard_parse_chk #(
     );
 
   a_frag_no_ports :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid &&
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid &&
   `ARD_KEY_FRAG(key_data)
   |-> (
   `ARD_KEY_SPORT(key_data)
@@ -191,8 +209,10 @@ module ard_parse_chk #(
   wire [8:0] ipv6_ext_bytes = key_offset - l3_start - 9'(IPV6_HEADER);
 
   a_tcp_fields_zero :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid && !key_tcp |->
-      (key_mss == '0) && !key_mssok && (key_csum == '0) && (key_l4off == '0) && (key_nvlan == '0))
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && !key_tcp |-> (key_mss == '0) && !key_mssok && (key_csum == '0) &&
+      (key_l4off == '0) && (key_nvlan == '0))
   else
     $error(
         "ard_parse %0d: class %0d protocol %0d FRAG %0b with MSS %0d/%0b CSUM %h L4OFF %0d NVLAN %0d",
@@ -208,60 +228,84 @@ module ard_parse_chk #(
     );
 
   a_mss_present :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_valid && !key_mssok |-> key_mss == '0)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && !key_mssok |-> key_mss == '0)
   else $error("ard_parse %0d: MSS %0d without MSSOK", PORT, key_mss);
 
   a_tcp_in_window :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      key_tcp |-> (key_nvlan <= 2'd2) && (32'(key_offset) + TCP_MIN <= `ARD_PARSE_WINDOW))
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_tcp |-> (key_nvlan <= 2'd2) && (32'(key_offset) + TCP_MIN <= `ARD_PARSE_WINDOW))
   else $error("ard_parse %0d: TCP header at byte %0d with %0d tags", PORT, key_l4off, key_nvlan);
 
   // Offsets follow from the tags and the IP header, whose lengths come in 4- and 8-byte units
   a_tcp_offset_ipv4 :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_tcp && !key_ipv6 |->
-      (key_offset >= l3_start + 9'(IPV4_HEADER_MIN)) &&
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_tcp && !key_ipv6 |-> (key_offset >= l3_start + 9'(IPV4_HEADER_MIN)) &&
       (key_offset <= l3_start + 9'(IPV4_HEADER_MAX)) && (key_offset[1:0] == 2'd2))
   else
     $error("ard_parse %0d: IPv4 TCP header at byte %0d with %0d tags", PORT, key_l4off, key_nvlan);
 
   a_tcp_offset_ipv6 :
-  assert property (@(posedge aclk) disable iff (!aresetn) key_tcp && key_ipv6 |->
-      (key_offset >= l3_start + 9'(IPV6_HEADER)) && (ipv6_ext_bytes[2:0] == 3'd0) &&
-      (32'(key_offset) < `ARD_IPV6_EXT_LIMIT))
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_tcp && key_ipv6 |-> (key_offset >= l3_start + 9'(IPV6_HEADER)) &&
+      (ipv6_ext_bytes[2:0] == 3'd0) && (32'(key_offset) < `ARD_IPV6_EXT_LIMIT))
   else
     $error("ard_parse %0d: IPv6 TCP header at byte %0d with %0d tags", PORT, key_l4off, key_nvlan);
 
   // Cover points
   c_keys_back_to_back :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_valid ##1 key_valid);
+  cover property (@(posedge aclk) disable iff (!$sampled(aresetn)) key_valid ##1 key_valid);
   c_mac_error :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_valid && (
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && (
   `ARD_KEY_EXC(key_data)
   == `ARD_EXC_MAC_ERROR));
   c_late :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_valid && (
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && (
   `ARD_KEY_EXC(key_data)
   == `ARD_EXC_LATE));
   c_tcp_hdr :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_valid && (
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && (
   `ARD_KEY_EXC(key_data)
   == `ARD_EXC_TCP_HDR));
   c_ipv6_ext :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_valid && (
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid && (
   `ARD_KEY_EXC(key_data)
   == `ARD_EXC_IPV6_EXT));
   c_window_scale :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_valid && `ARD_KEY_WSOK(key_data));
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid &&
+  `ARD_KEY_WSOK(key_data)
+  );
   c_fragment :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_valid && `ARD_KEY_FRAG(key_data));
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_valid &&
+  `ARD_KEY_FRAG(key_data)
+  );
   c_mss :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_tcp && key_mssok);
+  cover property (@(posedge aclk) disable iff (!$sampled(aresetn)) key_tcp && key_mssok);
   c_tcp_two_tags :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_tcp && (key_nvlan == 2'd2));
+  cover property (@(posedge aclk) disable iff (!$sampled(aresetn)) key_tcp && (key_nvlan == 2'd2));
   c_tcp_after_extensions :
-  cover property (@(posedge aclk) disable iff (!aresetn) key_tcp && key_ipv6 && (ipv6_ext_bytes != '0));
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_tcp && key_ipv6 && (ipv6_ext_bytes != '0));
   c_tcp_ipv4_options :
-  cover property (@(posedge aclk) disable iff (!aresetn)
-      key_tcp && !key_ipv6 && (key_offset > l3_start + 9'(IPV4_HEADER_MIN)));
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) key_tcp && !key_ipv6 && (key_offset > l3_start + 9'(IPV4_HEADER_MIN)));
 
 endmodule

@@ -27,7 +27,9 @@ module ard_parse_ext_chk #(
   endfunction
 
   a_step1_pointer :
-  assert property (@(posedge aclk) disable iff (!aresetn) !step1_done |-> pointer_matches(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) !step1_done |-> pointer_matches(
       step1_onehot, step1_index
   ))
   else
@@ -36,7 +38,9 @@ module ard_parse_ext_chk #(
     );
 
   a_step2_pointer :
-  assert property (@(posedge aclk) disable iff (!aresetn) !step2_done |-> pointer_matches(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) !step2_done |-> pointer_matches(
       step2_onehot, step2_index
   ))
   else
@@ -45,7 +49,9 @@ module ard_parse_ext_chk #(
     );
 
   a_step3_pointer :
-  assert property (@(posedge aclk) disable iff (!aresetn) !step3_done |-> pointer_matches(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) !step3_done |-> pointer_matches(
       step3_onehot, step3_index
   ))
   else

@@ -129,17 +129,22 @@ module ard_slot_chk (
   // The parser cannot present a key in the first cycle, and the queues do
   // not take one then.
   a_no_key_first_cycle :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      since_reset == 0 |-> !key0_valid && !key1_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset == 0 |-> !key0_valid && !key1_valid)
   else $error("ard_slot: key in the first cycle after reset");
 
   // Rotation
   a_slot_start :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset == 0 |-> slot == `ARD_SLOT_PORT0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset == 0 |-> slot == `ARD_SLOT_PORT0)
   else $error("ard_slot: rotation does not start at port 0");
 
   a_slot_step :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 |-> slot == ($past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 |-> slot == ($past(
       slot
   ) == `ARD_SLOT_MAINT ? `ARD_SLOT_PORT0 : $past(
       slot
@@ -148,7 +153,9 @@ module ard_slot_chk (
 
   // Operation kinds by slot
   a_port_slot_kind :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_valid && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && op_valid && $past(
       slot
   ) != `ARD_SLOT_MAINT |-> op_is_pkt && op_port == $past(
       slot[0]
@@ -156,35 +163,42 @@ module ard_slot_chk (
   else $error("ard_slot: port slot carries kind %0d port %0d", op_kind, op_port);
 
   a_maint_slot_kind :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_valid && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && op_valid && $past(
       slot
   ) == `ARD_SLOT_MAINT |-> op_is_host || op_kind == `ARD_OP_SCAN)
   else $error("ard_slot: maintenance slot carries kind %0d", op_kind);
 
   // Host commands
   a_host_kind :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      hcmd_valid |-> hcmd_kind inside {`ARD_OP_INSERT, `ARD_OP_QUERY, `ARD_OP_DELETE, `ARD_OP_FLUSH})
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_valid |-> hcmd_kind inside {`ARD_OP_INSERT, `ARD_OP_QUERY, `ARD_OP_DELETE, `ARD_OP_FLUSH})
   else $error("ard_slot: host command kind %0d", hcmd_kind);
 
   a_host_ready_pulse :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      hcmd_ready |-> hcmd_valid && slot == `ARD_SLOT_MAINT)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_ready |-> hcmd_valid && slot == `ARD_SLOT_MAINT)
   else $error("ard_slot: host ready outside a taken maintenance slot");
 
   a_host_spacing :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      hcmd_valid && hcmd_ready |-> maint_since_host >= HOST_SPACING)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_valid && hcmd_ready |-> maint_since_host >= HOST_SPACING)
   else $error("ard_slot: host command %0d maintenance slots after the last", maint_since_host);
 
   a_host_taken :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      hcmd_valid && slot == `ARD_SLOT_MAINT && maint_since_host >= HOST_SPACING |-> hcmd_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_valid && slot == `ARD_SLOT_MAINT && maint_since_host >= HOST_SPACING |-> hcmd_ready)
   else $error("ard_slot: open maintenance slot left a host command waiting");
 
   a_host_op :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      hcmd_valid && hcmd_ready |=> op_valid && op_kind == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_valid && hcmd_ready |=> op_valid && op_kind == $past(
       hcmd_kind
   ) &&
   `ARD_OPB_KEY(op_data)
@@ -206,19 +220,24 @@ module ard_slot_chk (
   else $error("ard_slot: host command not carried by its operation");
 
   a_host_only_when_taken :
-  assert property (@(posedge clk) disable iff (!aresetn) op_is_host |-> since_reset >= 1 && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) op_is_host |-> since_reset >= 1 && $past(
       hcmd_valid && hcmd_ready
   ))
   else $error("ard_slot: host operation without a taken command");
 
   // Scanner steps
   a_scan_take :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      scan_take == (op_valid && op_kind == `ARD_OP_SCAN))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) scan_take == (op_valid && op_kind == `ARD_OP_SCAN))
   else $error("ard_slot: scan_take does not match the scan operation");
 
   a_scan_fill :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && $past(
       slot
   ) == `ARD_SLOT_MAINT && !$past(
       hcmd_ready
@@ -228,7 +247,9 @@ module ard_slot_chk (
   else $error("ard_slot: idle maintenance slot with the scanner enabled");
 
   a_scan_index :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && scan_take |->
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && scan_take |->
   `ARD_OPB_SCAN(op_data)
   == $past(
       scan_index
@@ -237,7 +258,9 @@ module ard_slot_chk (
 
   // Stamps
   a_stamp_epoch_now :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_valid |->
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && op_valid |->
   `ARD_OPB_EPOCH(op_data)
   == $past(
       epoch
@@ -249,7 +272,9 @@ module ard_slot_chk (
   else $error("ard_slot: epoch or time stamp differs from the slot's inputs");
 
   a_flush_flip :
-  assert property (@(posedge clk) disable iff (!aresetn) since_reset >= 1 && op_is_flush |->
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && op_is_flush |->
   `ARD_OPB_FMARK(op_data)
   == !$past(
       fmark
@@ -261,8 +286,9 @@ module ard_slot_chk (
   else $error("ard_slot: flush operation does not flip the mark");
 
   a_flush_follow :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      since_reset >= 1 && op_valid && !op_is_flush && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && op_valid && !op_is_flush && $past(
       op_is_flush
   ) |->
   `ARD_OPB_FMARK(op_data)
@@ -276,8 +302,9 @@ module ard_slot_chk (
   else $error("ard_slot: operation after a flush misses the new mark");
 
   a_flush_stamp :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      since_reset >= 1 && op_valid && !op_is_flush && !$past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && op_valid && !op_is_flush && !$past(
       op_is_flush
   ) |->
   `ARD_OPB_FMARK(op_data)
@@ -292,45 +319,52 @@ module ard_slot_chk (
 
   // Key queues against the reference
   a_pkt_expected :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      since_reset >= 1 |-> op_is_pkt == expect_pkt_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 |-> op_is_pkt == expect_pkt_reg)
   else $error("ard_slot: packet operation %0d, reference %0d", op_is_pkt, expect_pkt_reg);
 
   a_pkt_key :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      op_is_pkt && expect_pkt_reg |->
-      op_port == expect_port_reg &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) op_is_pkt && expect_pkt_reg |-> op_port == expect_port_reg &&
   `ARD_OPB_KEY(op_data)
   == expect_key_reg)
   else $error("ard_slot: port %0d key out of order", op_port);
 
   a_overrun_expected :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      since_reset >= 1 |-> ovr_valid == expect_ovr_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 |-> ovr_valid == expect_ovr_reg)
   else $error("ard_slot: overrun %b, reference %b", ovr_valid, expect_ovr_reg);
 
   a_overrun_seq0 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      ovr_valid[0] |-> ovr_seq[0+:SEQ_W] == expect_seq_reg[0])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) ovr_valid[0] |-> ovr_seq[0+:SEQ_W] == expect_seq_reg[0])
   else $error("ard_slot: port 0 overrun carries the wrong sequence number");
 
   a_overrun_seq1 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      ovr_valid[1] |-> ovr_seq[SEQ_W+:SEQ_W] == expect_seq_reg[1])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) ovr_valid[1] |-> ovr_seq[SEQ_W+:SEQ_W] == expect_seq_reg[1])
   else $error("ard_slot: port 1 overrun carries the wrong sequence number");
 
   // Coverage
   c_overrun0 :
-  cover property (@(posedge clk) disable iff (!aresetn) ovr_valid[0]);
+  cover property (@(posedge clk) disable iff (!$sampled(aresetn)) ovr_valid[0]);
 
   c_full_pop_push :
-  cover property (@(posedge clk) disable iff (!aresetn)
-      slot == `ARD_SLOT_PORT0 && queue0.size() == QUEUE_DEPTH && key0_valid);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) slot == `ARD_SLOT_PORT0 && queue0.size() == QUEUE_DEPTH && key0_valid);
 
   c_host_back_to_back :
-  cover property (@(posedge clk) disable iff (!aresetn) hcmd_ready ##(3*HOST_SPACING) hcmd_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_ready ##(3*HOST_SPACING) hcmd_ready);
 
   c_flush_then_packet :
-  cover property (@(posedge clk) disable iff (!aresetn) op_is_flush ##1 op_is_pkt);
+  cover property (@(posedge clk) disable iff (!$sampled(aresetn)) op_is_flush ##1 op_is_pkt);
 
 endmodule

@@ -38,71 +38,88 @@ module ard_state_chk (
 
   // One operation kind, one kind of table write
   a_one_op :
-  assert property (@(posedge aclk) disable iff (!aresetn) $onehot0(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) $onehot0(
       {op_pkt, op_insert, op_query, op_delete}
   ))
   else $error("ard_state: more than one operation kind");
 
   a_one_write :
-  assert property (@(posedge aclk) disable iff (!aresetn) $onehot0(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) $onehot0(
       {wr_update, wr_new, wr_host, wr_remove}
   ))
   else $error("ard_state: more than one kind of table write");
 
   // Placement only for a new key, updates and removals only on a hit
   a_place_miss :
-  assert property (@(posedge aclk) disable iff (!aresetn) wr_place |-> (wr_new || wr_host) && !hit)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) wr_place |-> (wr_new || wr_host) && !hit)
   else $error("ard_state: placement without a new entry or on a hit");
 
   a_change_hit :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      wr_update || wr_remove || refresh || set_gen |-> hit)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) wr_update || wr_remove || refresh || set_gen |-> hit)
   else $error("ard_state: entry change without a hit");
 
   a_refresh_update :
-  assert property (@(posedge aclk) disable iff (!aresetn) refresh || set_gen |-> wr_update)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) refresh || set_gen |-> wr_update)
   else $error("ard_state: SEEN or GEN written without an update");
 
   // A dropped packet changes no entry, except by a failed revalidation or a proxy row
   a_drop_untouched :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      op_pkt && !vd_fwd && vd_reason != `ARD_RSN_PROXY |-> !wr_update && !wr_new && !wr_host &&
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) op_pkt && !vd_fwd && vd_reason != `ARD_RSN_PROXY |-> !wr_update && !wr_new && !wr_host &&
       (!wr_remove || vd_reason == `ARD_RSN_REVALIDATE))
   else $error("ard_state: dropped packet with reason %0d changed the table", vd_reason);
 
   // Reasons that fix the forward bit
   a_reason_forward :
-  assert property (@(posedge aclk) disable iff (!aresetn) op_pkt && forward_reason |-> vd_fwd)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) op_pkt && forward_reason |-> vd_fwd)
   else $error("ard_state: reason %0d dropped", vd_reason);
 
   a_reason_drop :
-  assert property (@(posedge aclk) disable iff (!aresetn) op_pkt && drop_reason |-> !vd_fwd)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) op_pkt && drop_reason |-> !vd_fwd)
   else $error("ard_state: reason %0d forwarded", vd_reason);
 
   // Statistics follow the writes
   a_insert_count :
-  assert property (@(posedge aclk) disable iff (!aresetn) st_insert == wr_place)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) st_insert == wr_place)
   else $error("ard_state: INSERT %0b with placement %0b", st_insert, wr_place);
 
   a_remove_count :
-  assert property (@(posedge aclk) disable iff (!aresetn) st_remove == wr_remove)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) st_remove == wr_remove)
   else $error("ard_state: REMOVE %0b with removal %0b", st_remove, wr_remove);
 
   a_out_of_state :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      st_out_of_state |-> op_pkt && hit && !wr_update && !wr_remove &&
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) st_out_of_state |-> op_pkt && hit && !wr_update && !wr_remove &&
       (action == `ARD_ACT_ALLOW) == vd_fwd)
   else $error("ard_state: rejected packet changed the entry or took the wrong verdict");
 
   // Host results
   a_host_status :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      op_insert || op_query || op_delete |-> host_status != `ARD_CS_REFUSED)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) op_insert || op_query || op_delete |-> host_status != `ARD_CS_REFUSED)
   else $error("ard_state: host operation answered REFUSED");
 
   a_host_exists :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      op_insert && host_status == `ARD_CS_EXISTS |-> hit && wr_host && !wr_place)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) op_insert && host_status == `ARD_CS_EXISTS |-> hit && wr_host && !wr_place)
   else $error("ard_state: EXISTS without rewriting the entry found");
 
   // Coverage

@@ -272,8 +272,9 @@ module ard_verdict_chk (
     end
 
     a_meter_room :
-    assert property (@(posedge clk) disable iff (!aresetn)
-        since_reset >= 2 && m_gen[port] && !gen_open |->
+    assert property (@(posedge clk) disable iff (!$sampled(
+        aresetn
+    )) since_reset >= 2 && m_gen[port] && !gen_open |->
         ((drained_before + 256 * longint'(sent_before)) >> 8) < longint'(slack_seen[1]))
     else $error("ard_verdict: port %0d generated frame starts with the link meter full", port);
   end
@@ -324,73 +325,80 @@ module ard_verdict_chk (
 
   // Verdict ring
   a_ring_written :
-  assert property (@(posedge clk) disable iff (!aresetn) ring_read[0] |-> ring_hit[0])
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) ring_read[0] |-> ring_hit[0])
   else $error("ard_verdict: port 0 first beat left before its verdict arrived");
 
   a_ring_written1 :
-  assert property (@(posedge clk) disable iff (!aresetn) ring_read[1] |-> ring_hit[1])
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) ring_read[1] |-> ring_hit[1])
   else $error("ard_verdict: port 1 first beat left before its verdict arrived");
 
   a_ring_free0 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      vd_valid && !vd_port |-> !ring0_valid[vd_seq])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) vd_valid && !vd_port |-> !ring0_valid[vd_seq])
   else $error("ard_verdict: port 0 verdict %0d overwrites a waiting one", vd_seq);
 
   a_ring_free1 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      vd_valid && vd_port |-> !ring1_valid[vd_seq])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) vd_valid && vd_port |-> !ring1_valid[vd_seq])
   else $error("ard_verdict: port 1 verdict %0d overwrites a waiting one", vd_seq);
 
   a_overrun_free0 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      ovr_valid[0] |-> !ring0_valid[ovr_seq[0+:SEQ_W]])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) ovr_valid[0] |-> !ring0_valid[ovr_seq[0+:SEQ_W]])
   else $error("ard_verdict: port 0 overrun overwrites a waiting verdict");
 
   a_overrun_free1 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      ovr_valid[1] |-> !ring1_valid[ovr_seq[SEQ_W+:SEQ_W]])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) ovr_valid[1] |-> !ring1_valid[ovr_seq[SEQ_W+:SEQ_W]])
   else $error("ard_verdict: port 1 overrun overwrites a waiting verdict");
 
   a_overrun_vs_verdict :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      vd_valid && ovr_valid[vd_port] |-> ovr_seq[vd_port*SEQ_W+:SEQ_W] != vd_seq)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) vd_valid && ovr_valid[vd_port] |-> ovr_seq[vd_port*SEQ_W+:SEQ_W] != vd_seq)
   else $error("ard_verdict: verdict and overrun for one packet");
 
   // Counter updates and host requests
   a_update_room0 :
-  assert property (@(posedge clk) disable iff (!aresetn) upd_push[0] |-> upd_ready[0])
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) upd_push[0] |-> upd_ready[0])
   else $error("ard_verdict: port 0 counter update lost on a full queue");
 
   a_update_room1 :
-  assert property (@(posedge clk) disable iff (!aresetn) upd_push[1] |-> upd_ready[1])
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) upd_push[1] |-> upd_ready[1])
   else $error("ard_verdict: port 1 counter update lost on a full queue");
 
   a_rd_ack_req :
-  assert property (@(posedge clk) disable iff (!aresetn) cnt_rd_ack |-> cnt_rd_req)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) cnt_rd_ack |-> cnt_rd_req)
   else $error("ard_verdict: counter read acknowledged without a request");
 
   a_rd_ack_pulse :
-  assert property (@(posedge clk) disable iff (!aresetn) cnt_rd_ack |=> !cnt_rd_ack)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) cnt_rd_ack |=> !cnt_rd_ack)
   else $error("ard_verdict: counter read acknowledged twice");
 
   a_rd_req_hold :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      cnt_rd_req && !cnt_rd_ack |=> cnt_rd_req && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) cnt_rd_req && !cnt_rd_ack |=> cnt_rd_req && $stable(
       cnt_rd_rule
   ))
   else $error("ard_verdict: counter read request changed before its acknowledge");
 
   a_clr_ack_req :
-  assert property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack |-> cnt_clr_req)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) cnt_clr_ack |-> cnt_clr_req)
   else $error("ard_verdict: counter clear acknowledged without a request");
 
   a_clr_ack_pulse :
-  assert property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack |=> !cnt_clr_ack)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) cnt_clr_ack |=> !cnt_clr_ack)
   else $error("ard_verdict: counter clear acknowledged twice");
 
   a_clr_req_hold :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      cnt_clr_req && !cnt_clr_ack |=> cnt_clr_req && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) cnt_clr_req && !cnt_clr_ack |=> cnt_clr_req && $stable(
       cnt_clr_rule
   ) && $stable(
       cnt_clr_all
@@ -398,13 +406,14 @@ module ard_verdict_chk (
   else $error("ard_verdict: counter clear request changed before its acknowledge");
 
   a_init_done_holds :
-  assert property (@(posedge clk) disable iff (!aresetn) cnt_init_done |=> cnt_init_done)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) cnt_init_done |=> cnt_init_done)
   else $error("ard_verdict: counter init done dropped");
 
   // Log stream
   a_log_hold :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      log_valid && !log_ready |=> log_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) log_valid && !log_ready |=> log_valid && $stable(
       log_data
   ) && $stable(
       log_keep
@@ -414,27 +423,31 @@ module ard_verdict_chk (
   else $error("ard_verdict: log beat changed before it was taken");
 
   a_log_meta :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      log_valid && !log_in_record |-> !log_last && log_keep == '1 &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) log_valid && !log_in_record |-> !log_last && log_keep == '1 &&
       log_data[DATA_W-1:META_BEAT_W] == '0 && !log_data[50])
   else $error("ard_verdict: log record does not start with a metadata beat");
 
   a_log_length :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      log_valid && log_last |-> log_beats inside {1, 2})
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) log_valid && log_last |-> log_beats inside {1, 2})
   else $error("ard_verdict: log record of %0d beats", log_beats + 1);
 
   a_log_store0 :
-  assert property (@(posedge clk) disable iff (!aresetn) log_held[0] <= LOG_STORE_RECORDS)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) log_held[0] <= LOG_STORE_RECORDS)
   else $error("ard_verdict: port 0 holds %0d log records", $sampled(log_held[0]));
 
   a_log_store1 :
-  assert property (@(posedge clk) disable iff (!aresetn) log_held[1] <= LOG_STORE_RECORDS)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) log_held[1] <= LOG_STORE_RECORDS)
   else $error("ard_verdict: port 1 holds %0d log records", $sampled(log_held[1]));
 
   // Every discarded record is counted in the next cycle, both ports together
   a_log_drop_count :
-  assert property (@(posedge clk) disable iff (!aresetn) 1'b1 |=> log_drop_count == 2'($past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) 1'b1 |=> log_drop_count == 2'($past(
       log_port_drop[0]
   )) + 2'($past(
       log_port_drop[1]
@@ -443,37 +456,46 @@ module ard_verdict_chk (
 
   // Descriptors and marks
   a_mark_drops :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      vd_valid && vd_data[`ARD_VD_MARK_LSB] |-> !vd_data[`ARD_VD_FWD_LSB])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) vd_valid && vd_data[`ARD_VD_MARK_LSB] |-> !vd_data[`ARD_VD_FWD_LSB])
   else $error("ard_verdict: marked verdict %0d forwards", vd_seq);
 
   a_desc_with_mark :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      desc_valid == (vd_valid && vd_data[`ARD_VD_MARK_LSB]) &&
-      (!desc_valid || desc_port == vd_port))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) desc_valid == (vd_valid && vd_data[`ARD_VD_MARK_LSB]) && (!desc_valid || desc_port == vd_port))
   else $error("ard_verdict: descriptor without its marked verdict");
 
   a_desc_room :
-  assert property (@(posedge clk) disable iff (!aresetn) desc_valid |-> desc_ready[desc_port])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) desc_valid |-> desc_ready[desc_port])
   else $error("ard_verdict: port %0d descriptor FIFO overflows", desc_port);
 
   // A descriptor needs two cycles to reach the FIFO head, so a marked
   // verdict written later than two cycles before its read loses its pop
   a_desc_at_mark0 :
-  assert property (@(posedge clk) disable iff (!aresetn) mark_read[0] |-> desc_head_valid[0])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) mark_read[0] |-> desc_head_valid[0])
   else $error("ard_verdict: port 0 marked packet read before its descriptor was ready");
 
   a_desc_at_mark1 :
-  assert property (@(posedge clk) disable iff (!aresetn) mark_read[1] |-> desc_head_valid[1])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) mark_read[1] |-> desc_head_valid[1])
   else $error("ard_verdict: port 1 marked packet read before its descriptor was ready");
 
   // The pop reads a mark fetched a cycle early, which must be the ring's
   a_desc_pop :
-  assert property (@(posedge clk) disable iff (!aresetn) desc_pop == mark_read)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) desc_pop == mark_read)
   else $error("ard_verdict: descriptor pops %b for marked reads %b", desc_pop, mark_read);
 
   a_desc_in_flight0 :
-  assert property (@(posedge clk) disable iff (!aresetn) int'(desc_count0) == $countones(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) int'(desc_count0) == $countones(
       ring0_valid & ring0_mark
   ))
   else
@@ -486,7 +508,9 @@ module ard_verdict_chk (
     );
 
   a_desc_in_flight1 :
-  assert property (@(posedge clk) disable iff (!aresetn) int'(desc_count1) == $countones(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) int'(desc_count1) == $countones(
       ring1_valid & ring1_mark
   ))
   else
@@ -500,24 +524,26 @@ module ard_verdict_chk (
 
   // Generated-frame queues
   a_frame_pop0 :
-  assert property (@(posedge clk) disable iff (!aresetn) frame_pop[0] |-> frame_valid[0])
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) frame_pop[0] |-> frame_valid[0])
   else $error("ard_verdict: output 0 takes a frame that is not there");
 
   a_frame_pop1 :
-  assert property (@(posedge clk) disable iff (!aresetn) frame_pop[1] |-> frame_valid[1])
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) frame_pop[1] |-> frame_valid[1])
   else $error("ard_verdict: output 1 takes a frame that is not there");
 
   a_queue_bound0 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      gen_waiting0 <= gen_frames0 && int'(gen_frames0) <= `ARD_GEN_FIFO_DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) gen_waiting0 <= gen_frames0 && int'(gen_frames0) <= `ARD_GEN_FIFO_DEPTH)
   else
     $error(
         "ard_verdict: output 0 queue holds %0d requests of %0d frames", gen_waiting0, gen_frames0
     );
 
   a_queue_bound1 :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      gen_waiting1 <= gen_frames1 && int'(gen_frames1) <= `ARD_GEN_FIFO_DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) gen_waiting1 <= gen_frames1 && int'(gen_frames1) <= `ARD_GEN_FIFO_DEPTH)
   else
     $error(
         "ard_verdict: output 1 queue holds %0d requests of %0d frames", gen_waiting1, gen_frames1
@@ -525,47 +551,58 @@ module ard_verdict_chk (
 
   // Coverage
   c_drop_packet :
-  cover property (@(posedge clk) disable iff (!aresetn) ring_read[0] ##1 !m_valid[0]);
+  cover property (@(posedge clk) disable iff (!$sampled(aresetn)) ring_read[0] ##1 !m_valid[0]);
 
   c_forward_ahead1 :
-  cover property (@(posedge clk) disable iff (!aresetn) cnt_forward_valid && cnt_forward[1]);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) cnt_forward_valid && cnt_forward[1]);
 
   c_forward_ahead2 :
-  cover property (@(posedge clk) disable iff (!aresetn)
-      cnt_forward_valid && cnt_forward[2] && !cnt_forward[1]);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) cnt_forward_valid && cnt_forward[2] && !cnt_forward[1]);
 
   c_forward_ahead3 :
-  cover property (@(posedge clk) disable iff (!aresetn)
-      cnt_forward_valid && cnt_forward[3] && cnt_forward[2:1] == 2'b00);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) cnt_forward_valid && cnt_forward[3] && cnt_forward[2:1] == 2'b00);
 
   c_forward_ahead4 :
-  cover property (@(posedge clk) disable iff (!aresetn)
-      cnt_forward_valid && cnt_forward[4] && cnt_forward[3:1] == 3'b000);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) cnt_forward_valid && cnt_forward[4] && cnt_forward[3:1] == 3'b000);
 
   c_log_short :
-  cover property (@(posedge clk) disable iff (!aresetn) log_valid && log_ready && log_last &&
-      log_beats == 1);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) log_valid && log_ready && log_last && log_beats == 1);
 
   c_log_stall :
-  cover property (@(posedge clk) disable iff (!aresetn) log_valid && !log_ready);
+  cover property (@(posedge clk) disable iff (!$sampled(aresetn)) log_valid && !log_ready);
 
   c_clear_all :
-  cover property (@(posedge clk) disable iff (!aresetn) cnt_clr_ack && cnt_clr_all);
+  cover property (@(posedge clk) disable iff (!$sampled(aresetn)) cnt_clr_ack && cnt_clr_all);
 
   c_log_store_full :
-  cover property (@(posedge clk) disable iff (!aresetn) log_held[0] == LOG_STORE_RECORDS);
+  cover property (@(posedge clk) disable iff (!$sampled(aresetn)) log_held[0] == LOG_STORE_RECORDS);
 
   c_generated_two_beats :
-  cover property (@(posedge clk) disable iff (!aresetn) m_gen[0] && !m_last[0] ##1 m_gen[0]);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) m_gen[0] && !m_last[0] ##1 m_gen[0]);
 
   c_generated_after_packet :
-  cover property (@(posedge clk) disable iff (!aresetn) m_valid[1] && !m_gen[1] && m_last[1]
-      ##1 m_gen[1]);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) m_valid[1] && !m_gen[1] && m_last[1] ##1 m_gen[1]);
 
   c_queue_full :
-  cover property (@(posedge clk) disable iff (!aresetn) int'(gen_frames0) == `ARD_GEN_FIFO_DEPTH);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) int'(gen_frames0) == `ARD_GEN_FIFO_DEPTH);
 
   c_log_drop_both :
-  cover property (@(posedge clk) disable iff (!aresetn) log_drop_count == 2'd2);
+  cover property (@(posedge clk) disable iff (!$sampled(aresetn)) log_drop_count == 2'd2);
 
 endmodule
