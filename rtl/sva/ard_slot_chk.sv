@@ -318,10 +318,10 @@ module ard_slot_chk (
   else $error("ard_slot: flush stamps differ from the slot's inputs");
 
   // Key queues against the reference
+  // Compare from the first edge out of reset, where the reference registers
+  // and the unit's outputs both hold their reset values
   a_pkt_expected :
-  assert property (@(posedge clk) disable iff (!$sampled(
-      aresetn
-  )) since_reset >= 1 |-> op_is_pkt == expect_pkt_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) op_is_pkt == expect_pkt_reg)
   else $error("ard_slot: packet operation %0d, reference %0d", op_is_pkt, expect_pkt_reg);
 
   a_pkt_key :
@@ -333,9 +333,7 @@ module ard_slot_chk (
   else $error("ard_slot: port %0d key out of order", op_port);
 
   a_overrun_expected :
-  assert property (@(posedge clk) disable iff (!$sampled(
-      aresetn
-  )) since_reset >= 1 |-> ovr_valid == expect_ovr_reg)
+  assert property (@(posedge clk) disable iff (!$sampled(aresetn)) ovr_valid == expect_ovr_reg)
   else $error("ard_slot: overrun %b, reference %b", ovr_valid, expect_ovr_reg);
 
   a_overrun_seq0 :
