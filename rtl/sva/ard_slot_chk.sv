@@ -149,7 +149,7 @@ module ard_slot_chk (
   ) == `ARD_SLOT_MAINT ? `ARD_SLOT_PORT0 : $past(
       slot
   ) + 2'd1))
-  else $error("ard_slot: rotation skipped from %0d to %0d", $past(slot), slot);
+  else $error("ard_slot: rotation skipped from %0d to %0d", $past(slot), $sampled(slot));
 
   // Operation kinds by slot
   a_port_slot_kind :
@@ -322,7 +322,16 @@ module ard_slot_chk (
   // and the unit's outputs both hold their reset values
   a_pkt_expected :
   assert property (@(posedge clk) disable iff (!$sampled(aresetn)) op_is_pkt == expect_pkt_reg)
-  else $error("ard_slot: packet operation %0d, reference %0d", op_is_pkt, expect_pkt_reg);
+  else
+    $error(
+        "ard_slot: packet operation %0d, reference %0d",
+        $sampled(
+            op_is_pkt
+        ),
+        $sampled(
+            expect_pkt_reg
+        )
+    );
 
   a_pkt_key :
   assert property (@(posedge clk) disable iff (!$sampled(
@@ -334,7 +343,7 @@ module ard_slot_chk (
 
   a_overrun_expected :
   assert property (@(posedge clk) disable iff (!$sampled(aresetn)) ovr_valid == expect_ovr_reg)
-  else $error("ard_slot: overrun %b, reference %b", ovr_valid, expect_ovr_reg);
+  else $error("ard_slot: overrun %b, reference %b", $sampled(ovr_valid), $sampled(expect_ovr_reg));
 
   a_overrun_seq0 :
   assert property (@(posedge clk) disable iff (!$sampled(
