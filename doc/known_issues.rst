@@ -16,21 +16,18 @@ Failing tests
    bound checkers after a power-up reset of 1, 2 and 3 edges, each
    followed by resets of 1 to 3 cycles in mid-traffic (``reset_edge1`` is
    ``reset_short1`` without its policy load). The testbench's own checks
-   pass in all three, but properties fire at the edge that releases the
-   reset: 13 properties of the parser, slot, verdict and control checkers
-   at the release of the one-edge power-up reset, and
-   ``a_init_done_holds`` of the verdict checker (``cnt_init_done |=>
-   cnt_init_done``) at a reset of one cycle in mid-traffic. The simulator
-   evaluates ``disable iff (!aresetn)`` on the current value of
-   ``aresetn``, which the testbench releases with a nonblocking
-   assignment, so the release edge is not disabled and the attempt that
-   began before the reset ends there. Writing the condition as ``disable
-   iff (!$sampled(aresetn))`` would disable that edge in both simulators,
-   but the formal harnesses read the same checkers, and the change has
-   not been run through them. In the two-state simulator every checker
-   passes after resets of 1 to 3 cycles (``test-tb_reset_short1`` to
-   ``3``). The smoke test after the usual reset of 8 cycles
-   (``test-tb_smoke_4state``) passes with the same checkers.
+   pass in all three. The four-state simulator evaluates ``disable iff
+   (!aresetn)`` on the current value of ``aresetn``, which the testbench
+   releases with a nonblocking assignment, so the edge where the design
+   is still reset is not disabled there. The control, parser, slot,
+   verdict and state checkers therefore disable on
+   ``!$sampled(aresetn)``, and none of their properties fires in these
+   tests at seed 1. The hash, cookie, overlay, label, RFC, RAM, FIFO and
+   flow-table checkers still disable on ``!aresetn``. In the two-state
+   simulator every checker passes after resets of 1 to 3 cycles
+   (``test-tb_reset_short1`` to ``3``). The smoke test after the usual
+   reset of 8 cycles (``test-tb_smoke_4state``) passes with the same
+   checkers.
 
 Bounded flow-table proofs
 -------------------------
@@ -307,14 +304,12 @@ Checker gates after reset
    The checkers of the hash, cookie, overlay, label and RFC units keep
    their delay lines of valid bits without a reset, so their latency
    properties are held for 14 to 34 cycles after every reset, where the
-   flow-table, response, parser and translation checkers reset theirs
-   and check from the first edge. A valid pulse that a short reset left
-   in one of those pipelines and that comes out in the held cycles would
-   not be caught. The slot checker's ``a_pkt_expected`` and
-   ``a_overrun_expected`` compare with reset reference registers but are
-   held for one cycle after reset. The RAM checkers' range assertions
-   rest on an ``armed`` flag that reset does not clear, so they rely on
-   the enables being low in reset. These were found by reading the
+   flow-table, slot, response, parser and translation checkers reset
+   theirs and check from the first edge. A valid pulse that a short reset
+   left in one of those pipelines and that comes out in the held cycles
+   would not be caught. The RAM checkers' range assertions rest on an
+   ``armed`` flag that reset does not clear, so they rely on the enables
+   being low in reset. These were found by reading the
    checkers, and no test shows a fault behind them.
 
 Synthesis margins
