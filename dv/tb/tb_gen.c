@@ -103,6 +103,11 @@ unsigned tb_gen_pending(int output)
     return outputs[output].count - outputs[output].next;
 }
 
+unsigned tb_gen_open(int output)
+{
+    return outputs[output].open ? outputs[output].beats : 0;
+}
+
 uint64_t tb_gen_seen(int output)
 {
     return outputs[output].seen;

@@ -39,6 +39,9 @@ int tb_gen_cycle(int output, int64_t cycle, int valid, const uint8_t *beat,
                  uint64_t keep, int last, int user, int line_beat,
                  int frame_open);
 
+/* Beats of a generated frame that has started and not ended, or 0 */
+unsigned tb_gen_open(int output);
+
 /* Frames predicted and not yet seen, and the counts since reset */
 unsigned tb_gen_pending(int output);
 uint64_t tb_gen_seen(int output);

@@ -41,6 +41,7 @@ static unsigned log_backpressure;
 static int log_enabled = 1;
 static int64_t last_log_due = -1;
 static int64_t last_log_beat = -1;
+static int64_t first_valid[TB_PORTS] = {-1, -1};
 
 /* Log record being received */
 static uint8_t log_beat[TB_LOG_BEATS_MAX][ARD_BEAT_BYTES];
@@ -76,6 +77,8 @@ void tb_traffic_init(void)
     tb_gen_reset();
     memset(ports, 0, sizeof ports);
     memset(&totals, 0, sizeof totals);
+    first_valid[0] = -1;
+    first_valid[1] = -1;
 }
 
 void tb_traffic_reset(void)
@@ -91,6 +94,8 @@ void tb_traffic_reset(void)
     log_enabled = 1;
     last_log_due = -1;
     last_log_beat = -1;
+    first_valid[0] = -1;
+    first_valid[1] = -1;
     tb_gen_reset();
     tb_ref_reset();
 }
@@ -143,6 +148,22 @@ void tb_port_rate(int port, uint64_t first, uint64_t end, tb_rate *rate)
     rate->mpps = (double)(rate->packets - 1) * TB_CLOCK_MHZ / (double)span;
     rate->link_percent = 100.0 * (double)link_units /
                          ((double)span * TB_LINK_UNITS_PER_CYCLE);
+}
+
+int64_t tb_first_valid(int port)
+{
+    return first_valid[port];
+}
+
+unsigned tb_output_open(int port)
+{
+    const tb_pkt *pkt = ports[port].check;
+
+    if (pkt == NULL || !pkt->result.fwd || pkt->checked == 0 ||
+        pkt->checked == pkt->beats) {
+        return 0;
+    }
+    return pkt->checked;
 }
 
 uint64_t tb_generated_before(int output, int64_t cycle)
@@ -492,6 +513,9 @@ void tb_mon_beat(int port_index, int64_t cycle, svBit valid,
     uint8_t beat[ARD_BEAT_BYTES];
     int frame_open;
 
+    if (valid && first_valid[port_index] < 0) {
+        first_valid[port_index] = cycle;
+    }
     due = pkt != NULL && pkt->driven > pkt->checked &&
           pkt->cycle[pkt->checked] + TB_LATENCY <= cycle;
     if (due && pkt->cycle[pkt->checked] + TB_LATENCY < cycle) {

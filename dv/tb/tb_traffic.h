@@ -125,6 +125,13 @@ typedef struct tb_rate {
  * packets before the last one hold over the same span */
 void tb_port_rate(int port, uint64_t first, uint64_t end, tb_rate *rate);
 
+/* First cycle since reset with tvalid high on an output, or -1 */
+int64_t tb_first_valid(int port);
+
+/* Beats of a forwarded frame that have left an output while its last
+ * beat has not, or 0 when no such frame is open */
+unsigned tb_output_open(int port);
+
 /* Generated frames of an output that started before a cycle */
 uint64_t tb_generated_before(int output, int64_t cycle);
 
