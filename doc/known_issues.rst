@@ -477,9 +477,10 @@ SYN proxy captures
    dry run (``make test-proxy_dryrun``) matches them with the model's.
    The time step T stays 0 in every test, because a step lasts about 67
    seconds, so the step wrap from 63 to 0 is reached only through cookies
-   made for step 63 and stale steps 1 and 2. A reset with generated
-   frames still queued is not run, since the runner waits for every
-   predicted frame before a reset.
+   made for step 63 and stale steps 1 and 2. The capture runner waits
+   for every predicted frame before a reset, so resets with generated
+   frames still queued are run by ``tb_proxy_reset``, whose clients are
+   driven from C with the cookies that the model gives.
 
 Link meter test
    ``tb_link_meter`` calibrates the delay of a LINK_RATE write from its

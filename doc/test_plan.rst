@@ -340,6 +340,28 @@ predicted count.
        limit, one of them exactly 1/256 below. The cookie must start
        within seven cycles of the held value below the limit, and never
        while the meter is at or above it
+   * - ``tb_proxy_reset``
+     - Four rounds with resets of 1, 2, 3 and 8 cycles. In each round
+       both LINK_SLACK registers are 0 while an IPv6 client takes its
+       connection to PROXY_SYN_SENT, five more clients send lone SYNs and
+       a forged cookie ACK draws an RST. Six two-beat cookies and the RST
+       wait in the queue of ``m_axis1``, and the SYN to the server in
+       that of ``m_axis0``. Port 0 then carries
+       frames whose beats are spread over 300 cycles, and port 1 a burst
+       above line rate followed by small frames with gaps. LINK_SLACK[1]
+       is raised while the burst leaves, and the reset comes at the edge
+       where the first cookie's first beat has left. Five cookies, the
+       RST and the SYN are then queued, a forwarded frame is leaving ``m_axis0``,
+       both delay lines hold packets, and every proxy register is off its
+       reset value. A frame on each port and a read or a write are taken
+       in cycle 1, the proxy registers read their reset values and the
+       proxy statistics 0, and neither output is valid before cycle 97.
+       The write lets the cycle-1 frames through, and both must start
+       leaving at cycle 97. After INIT_DONE the pending connection is
+       gone and the proxy rule's counters read 0. The policy and a key
+       are loaded again. A forged cookie ACK must then get its RST, the
+       first since the reset, and a new handshake with data both ways
+       must complete with every generated frame equal to the model's
    * - ``proxy_dryrun``
      - The same captures through the model alone, without the design:
        every marked reason, statistic, flow state and command result, and

@@ -9,7 +9,7 @@ TB_SEED ?= $(SEED)
 TB_TESTS := smoke flows rules handshake rate commit overlay refuse flood \
   ageing reset reset_state reset_short1 reset_short2 reset_short3 capacity \
   overrun cntsweep bigframe proxy proxy_cookie proxy_setup proxy_modes \
-  proxy_load proxy_mix proxy_mix_race link_meter
+  proxy_load proxy_mix proxy_mix_race link_meter proxy_reset
 
 # Edges of the power-up reset where a test needs fewer than the usual 8
 TB_RESET_CYCLES_reset_short1 := 1
