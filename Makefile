@@ -343,11 +343,11 @@ include formal/formal.mk
 CI_PREPARE := model tb-build tb-cases tb-review-cases parse-cases lint elab
 CI_FIRST := result-tb_proxy_mix result-tb_commit result-tb_rules result-ftab-unit \
   result-tb_proxy_setup result-tb_proxy_modes formal-run-ftab_keep result-tb_bigframe \
-  result-tb_capacity result-tb_ageing formal-run-vxlate formal-run-ftab_proxy_p2 \
+  result-tb_capacity result-tb_ageing result-tb_proxy_reset formal-run-vxlate formal-run-ftab_proxy_p2 \
   formal-run-ftab_forward formal-run-ftab_seq result-review_placement formal-run-ftab_codes \
   result-label result-tb_flows result-tb_rate result-tb_proxy_load formal-run-ftab_reach \
   result-tb_cntsweep result-tb_handshake result-tb_proxy result-tb_overrun \
-  result-tb_proxy_cookie result-tb_reset_state result-tb_reset_short1 result-tb_overlay \
+  result-tb_proxy_cookie result-tb_reset_state result-tb_reset_short1 result-tb_link_meter result-tb_overlay \
   result-ftab_smoke_full result-tb_reset result-tb_proxy_mix_race result-tb_flood \
   result-ftab-quick result-ftab_smoke_small
 
