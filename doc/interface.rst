@@ -150,8 +150,8 @@ Reset
 While ``aresetn`` is low every ready and valid output is low, so no port
 accepts a transfer. From cycle 0 on, ``s_axis*_tready`` and the AXI4-Lite
 ready outputs are high, so a beat or a register access can complete at
-cycle 1 at the earliest. ``m_axis*_tvalid`` stays low until 96 cycles
-after reset.
+cycle 1 at the earliest. ``m_axis*_tvalid`` stays low through cycle
+96, so the first beat leaves in cycle 97 at the earliest.
 
 A reset cuts whatever is in flight at the ports. A frame or log record
 that is leaving when ``aresetn`` falls ends without ``tlast``, the rest of
@@ -166,8 +166,8 @@ commits wait for it. Both banks start without a valid policy, so until
 the first commit every packet gets the no-policy action, which is drop
 after reset. Table window writes need no sweep and work from cycle 1.
 Every register returns to its reset value, the overlay slots are
-invalid, the command and completion FIFOs are empty and bank 0 is the
-active bank.
+invalid, the command and completion FIFOs and the queues of generated
+frames are empty, the link meters are 0 and bank 0 is the active bank.
 
 Parser
 ------
