@@ -480,7 +480,14 @@ SYN proxy captures
    made for step 63 and stale steps 1 and 2. The capture runner waits
    for every predicted frame before a reset, so resets with generated
    frames still queued are run by ``tb_proxy_reset``, whose clients are
-   driven from C with the cookies that the model gives.
+   driven from C with the cookies that the model gives. Its reset always
+   falls after the first beat of a two-beat IPv6 cookie on ``m_axis1``,
+   with a forwarded frame cut on ``m_axis0`` after 19 of its 30 beats,
+   at every seed. A reset in the second beat of a generated frame, with a
+   forwarded frame cut on ``m_axis1`` or with a log record leaving, is not
+   run. The testbench checks that ready and valid outputs are low in reset
+   only from the second reset edge on, so the rounds with a reset of one
+   cycle do not check them in reset.
 
 Link meter test
    ``tb_link_meter`` calibrates the delay of a LINK_RATE write from its
