@@ -215,7 +215,10 @@ always @(negedge clk) begin
   if (!aresetn) begin
     op_valid  = 1'b0;
     rfc_valid = 1'b0;
-    for (int index = 0; index < RING; index++) ring_valid[index] = 1'b0;
+    for (int index = 0; index < RING; index++) begin
+      ring_valid[index] = 1'b0;
+      ring_rfc_valid[index] = 1'b0;
+    end
     for (int slot = 0; slot < `ARD_OVL_RULES; slot++) shadow_rule[slot][`ARD_OVR_VALID_LSB] = 1'b0;
   end else begin
     slot_cycle  = int'(cycle);
