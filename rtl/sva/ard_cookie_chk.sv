@@ -1,7 +1,6 @@
 // SYN cookie checker
 
 `include "ard_defs.vh"
-`include "sva/ard_since_reset.svh"
 
 // The checker reads single fields of wide words, so unused bits are expected
 // verilator lint_off UNUSEDSIGNAL
@@ -41,10 +40,6 @@ module ard_cookie_chk (
     end
   end
 
-  // Cycles since reset, saturating once the delay line is full
-  int unsigned since_reset;
-  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, LAT)
-
   // Entry k holds the slot cycle of k cycles ago
   logic                  valid_history [1:LAT];
   logic [`ARD_KEY_W-1:0] key_history   [1:LAT];
@@ -52,14 +47,22 @@ module ard_cookie_chk (
   logic [           2:0] status_history[1:LAT];
   logic [          63:0] class_history [1:LAT];
 
+  // Clear the valid bits in reset, so that a result left by a short reset is caught
   always_ff @(posedge aclk) begin
-    valid_history[1]  <= op_valid;
+    if (!aresetn) begin
+      for (int stage = 1; stage <= LAT; stage++) valid_history[stage] <= 1'b0;
+    end else begin
+      valid_history[1] <= op_valid;
+      for (int stage = 2; stage <= LAT; stage++) valid_history[stage] <= valid_history[stage-1];
+    end
+  end
+
+  always_ff @(posedge aclk) begin
     key_history[1]    <= `ARD_OPB_KEY(op_data);
     now_history[1]    <= `ARD_OPB_NOW(op_data);
     status_history[1] <= key_status;
     class_history[1]  <= mss_class;
     for (int stage = 2; stage <= LAT; stage++) begin
-      valid_history[stage]  <= valid_history[stage-1];
       key_history[stage]    <= key_history[stage-1];
       now_history[stage]    <= now_history[stage-1];
       status_history[stage] <= status_history[stage-1];
@@ -108,7 +111,7 @@ module ard_cookie_chk (
 
   // Fixed latency
   a_latency :
-  assert property (@(posedge aclk) !aresetn || since_reset < LAT || ck_valid == valid_history[LAT])
+  assert property (@(posedge aclk) !aresetn || ck_valid == valid_history[LAT])
   else
     $error(
         "ard_cookie: ck_valid %0b, op_valid %0b %0d cycles before",
@@ -119,34 +122,32 @@ module ard_cookie_chk (
 
   // KEYED is the key status of the slot cycle
   a_keyed :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT ||
-                   keyed == (slot_status[1:0] != 2'b00))
+  assert property (@(posedge aclk) !aresetn || !ck_valid || keyed == (slot_status[1:0] != 2'b00))
   else $error("ard_cookie: KEYED %0b with key status %b at the slot", keyed, slot_status);
 
   // OK only for an ACK whose named slot held a key
   a_ok_keyed :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT || !ok ||
+  assert property (@(posedge aclk) !aresetn || !ck_valid || !ok ||
                    (!syn_mode && slot_status[{1'b0, cookie_slot}]))
   else $error("ard_cookie: OK without a key in slot %0d or for a SYN", cookie_slot);
 
   // An ACK reports its cookie, ACK - 1
   a_ack_cookie :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT || syn_mode || cookie ==
+  assert property (@(posedge aclk) !aresetn || !ck_valid || syn_mode || cookie ==
   `ARD_KEY_ACK(op_key)
   - 32'd1)
   else $error("ard_cookie: cookie %h for an ACK of %h", cookie, `ARD_KEY_ACK(op_key));
 
   // A SYN's cookie names the current key and step
   a_syn_fields :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT || !syn_mode ||
+  assert property (@(posedge aclk) !aresetn || !ck_valid || !syn_mode ||
                    (cookie_slot == slot_status[2] &&
                     cookie[`ARD_CK_TIME_LSB+:2] == now_history[LAT][STEP_LSB+:2]))
   else $error("ard_cookie: SYN cookie %h names another key or step", cookie);
 
   // MSS and window scale come from the cookie
   a_mss :
-  assert property (@(posedge aclk) !aresetn || !ck_valid || since_reset < LAT ||
-                   mss == slot_class[16*mssc+:16])
+  assert property (@(posedge aclk) !aresetn || !ck_valid || mss == slot_class[16*mssc+:16])
   else $error("ard_cookie: MSS %0d for class %0d", mss, mssc);
 
   a_ws :
@@ -158,8 +159,7 @@ module ard_cookie_chk (
   cover property (@(posedge aclk) aresetn && ck_valid && ok);
 
   c_ok_previous_key :
-  cover property (@(posedge aclk)
-      aresetn && since_reset >= LAT && ck_valid && ok && cookie_slot != slot_status[2]);
+  cover property (@(posedge aclk) aresetn && ck_valid && ok && cookie_slot != slot_status[2]);
 
   c_both_keys :
   cover property (@(posedge aclk) aresetn && key_status[1:0] == 2'b11);

@@ -112,18 +112,24 @@ module ard_hash_chk (
   logic                  valid_history[1:LAT];
   logic [`ARD_OPB_W-1:0] data_history [1:LAT];
 
+  // Clear the valid bits in reset, so that a result left by a short reset is caught
   always_ff @(posedge aclk) begin
-    valid_history[1] <= op_valid;
-    data_history[1]  <= op_data;
-    for (int stage = 2; stage <= LAT; stage++) begin
-      valid_history[stage] <= valid_history[stage-1];
-      data_history[stage]  <= data_history[stage-1];
+    if (!aresetn) begin
+      for (int stage = 1; stage <= LAT; stage++) valid_history[stage] <= 1'b0;
+    end else begin
+      valid_history[1] <= op_valid;
+      for (int stage = 2; stage <= LAT; stage++) valid_history[stage] <= valid_history[stage-1];
     end
+  end
+
+  always_ff @(posedge aclk) begin
+    data_history[1] <= op_data;
+    for (int stage = 2; stage <= LAT; stage++) data_history[stage] <= data_history[stage-1];
   end
 
   // Fixed latency, operation unchanged
   a_latency :
-  assert property (@(posedge aclk) !aresetn || since_reset < LAT || hop_valid == valid_history[LAT])
+  assert property (@(posedge aclk) !aresetn || hop_valid == valid_history[LAT])
   else
     $error(
         "ard_hash: hop_valid %0b, op_valid %0b %0d cycles before",

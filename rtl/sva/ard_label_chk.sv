@@ -1,7 +1,6 @@
 // Label unit checker
 
 `include "ard_defs.vh"
-`include "sva/ard_since_reset.svh"
 
 module ard_label_chk #(
     parameter int LEVELS = `ARD_LBL_LEVELS,
@@ -38,22 +37,26 @@ module ard_label_chk #(
   logic [`ARD_TBL_DATA_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] last_request;
   logic [1:0] stamp;
   logic [1:0] stamp_history[1:HISTORY];
-  int unsigned since_reset;
 
   assign op_packet = op_valid && `ARD_OPB_KIND(op_data) == `ARD_OP_PKT;
   assign owned = tbl_id <= `ARD_T_LBL_DST4;
   assign request = {tbl_we, tbl_bank, tbl_id, tbl_addr, tbl_wdata};
   assign stamp = {op_packet && `ARD_OPB_EPOCH(op_data), op_packet && !`ARD_OPB_EPOCH(op_data)};
 
-  // Keep the last request and each cycle's packet stamp
+  // Keep the last request
   always_ff @(posedge aclk) begin
     last_request <= request;
-    stamp_history[1] <= stamp;
-    for (int age = 2; age <= HISTORY; age++) stamp_history[age] <= stamp_history[age-1];
   end
 
-  // Cycles since reset
-  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, HISTORY)
+  // Shift each cycle's packet stamp, cleared in reset
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      for (int age = 1; age <= HISTORY; age++) stamp_history[age] <= 2'b00;
+    end else begin
+      stamp_history[1] <= stamp;
+      for (int age = 2; age <= HISTORY; age++) stamp_history[age] <= stamp_history[age-1];
+    end
+  end
 
   // Table port handshake
   ack_only_while_req :
@@ -80,8 +83,7 @@ module ard_label_chk #(
 
   // One result per packet at the fixed latency
   result_latency :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= LATENCY |-> lbl_valid == |stamp_history[LATENCY])
+  assert property (@(posedge aclk) disable iff (!aresetn) lbl_valid == |stamp_history[LATENCY])
   else $error("label: lbl_valid does not follow a packet by %0d cycles", LATENCY);
 
   // Every level reads the bank stamped on its packet, at its own stage
@@ -90,19 +92,18 @@ module ard_label_chk #(
 
     src_stamped_bank :
     assert property (@(posedge aclk) disable iff (!aresetn)
-        since_reset >= READ_STAGE |-> src_busy[2*level+:2] == stamp_history[READ_STAGE])
+        src_busy[2*level+:2] == stamp_history[READ_STAGE])
     else $error("label: source level %0d read a bank not stamped on its packet", level + 1);
 
     dst_stamped_bank :
     assert property (@(posedge aclk) disable iff (!aresetn)
-        since_reset >= READ_STAGE |-> dst_busy[2*level+:2] == stamp_history[READ_STAGE])
+        dst_busy[2*level+:2] == stamp_history[READ_STAGE])
     else $error("label: destination level %0d read a bank not stamped on its packet", level + 1);
   end
 
   // Coverage of the port meeting traffic
   write_beside_traffic :
-  cover property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= 2 && tbl_ack && tbl_we && |stamp_history[2]);
+  cover property (@(posedge aclk) disable iff (!aresetn) tbl_ack && tbl_we && |stamp_history[2]);
 
   read_waits_for_traffic :
   cover property (@(posedge aclk) disable iff (!aresetn)

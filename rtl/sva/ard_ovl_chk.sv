@@ -28,23 +28,27 @@ module ard_ovl_chk (
   assign act   = cls_data[`ARD_CLS_ACT_LSB+:`ARD_ACT_W];
   assign rule  = cls_data[`ARD_CLS_RULE_LSB+:`ARD_RULE_W];
 
-  // Bit k holds op_valid of k cycles ago
-  always @(posedge aclk) begin
-    op_valid_history <= {op_valid_history[`ARD_CLS_LAT-1:1], op_valid};
+  // Bit k holds op_valid of k cycles ago, cleared in reset
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      op_valid_history <= '0;
+    end else begin
+      op_valid_history <= {op_valid_history[`ARD_CLS_LAT-1:1], op_valid};
+    end
   end
 
-  // Cycles since reset
-  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, `ARD_CLS_LAT)
+  // Count cycles since reset for the results that read inputs two cycles back
+  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, 2)
 
   // Latencies
   a_cls_latency :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= `ARD_CLS_LAT |-> cls_valid == op_valid_history[`ARD_CLS_LAT])
+      cls_valid == op_valid_history[`ARD_CLS_LAT])
   else $error("ard_ovl: cls_valid is not op_valid delayed by %0d cycles", `ARD_CLS_LAT);
 
   a_rfc_latency :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= `ARD_RFC_LAT && rfc_valid |-> op_valid_history[`ARD_RFC_LAT])
+      rfc_valid |-> op_valid_history[`ARD_RFC_LAT])
   else $error("ard_ovl: RFC result without an operation %0d cycles earlier", `ARD_RFC_LAT);
 
   // Result words

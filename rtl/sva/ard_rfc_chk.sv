@@ -1,7 +1,6 @@
 // RFC unit checker
 
 `include "ard_defs.vh"
-`include "sva/ard_since_reset.svh"
 
 module ard_rfc_chk #(
     parameter int SERVE_MAX = 4
@@ -49,22 +48,26 @@ module ard_rfc_chk #(
   logic [`ARD_TBL_DATA_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] last_request;
   logic [1:0] stamp;
   logic [1:0] stamp_history[1:HISTORY];
-  int unsigned since_reset;
 
   assign op_packet = op_valid && `ARD_OPB_KIND(op_data) == `ARD_OP_PKT;
   assign owned = tbl_id >= `ARD_T_PH0_SPORT && tbl_id <= `ARD_T_BANKREG;
   assign request = {tbl_we, tbl_bank, tbl_id, tbl_addr, tbl_wdata};
   assign stamp = {op_packet && `ARD_OPB_EPOCH(op_data), op_packet && !`ARD_OPB_EPOCH(op_data)};
 
-  // Keep the last request and each cycle's packet stamp
+  // Keep the last request
   always_ff @(posedge aclk) begin
     last_request <= request;
-    stamp_history[1] <= stamp;
-    for (int age = 2; age <= HISTORY; age++) stamp_history[age] <= stamp_history[age-1];
   end
 
-  // Cycles since reset
-  `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, HISTORY)
+  // Shift each cycle's packet stamp, cleared in reset
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      for (int age = 1; age <= HISTORY; age++) stamp_history[age] <= 2'b00;
+    end else begin
+      stamp_history[1] <= stamp;
+      for (int age = 2; age <= HISTORY; age++) stamp_history[age] <= stamp_history[age-1];
+    end
+  end
 
   // Table port handshake
   ack_only_while_req :
@@ -92,13 +95,12 @@ module ard_rfc_chk #(
   // Labels arrive for exactly the packets in flight
   label_alignment :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= LABEL_LATENCY |-> lbl_valid == |stamp_history[LABEL_LATENCY])
+      lbl_valid == |stamp_history[LABEL_LATENCY])
   else $error("rfc: lbl_valid out of step with the packets");
 
   // One result per packet at the fixed latency
   result_latency :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= LATENCY |-> rfc_valid == |stamp_history[LATENCY])
+  assert property (@(posedge aclk) disable iff (!aresetn) rfc_valid == |stamp_history[LATENCY])
   else $error("rfc: rfc_valid does not follow a packet by %0d cycles", LATENCY);
 
   match_only_when_valid :
@@ -107,33 +109,27 @@ module ard_rfc_chk #(
 
   // Every table reads the bank stamped on its packet, at its own stage
   sport_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= PH0_STAGE |-> sport_busy == stamp_history[PH0_STAGE])
+  assert property (@(posedge aclk) disable iff (!aresetn) sport_busy == stamp_history[PH0_STAGE])
   else $error("rfc: source port table read off its stamped bank");
 
   dport_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= PH0_STAGE |-> dport_busy == stamp_history[PH0_STAGE])
+  assert property (@(posedge aclk) disable iff (!aresetn) dport_busy == stamp_history[PH0_STAGE])
   else $error("rfc: destination port table read off its stamped bank");
 
   proto_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= PH0_STAGE |-> proto_busy == stamp_history[PH0_STAGE])
+  assert property (@(posedge aclk) disable iff (!aresetn) proto_busy == stamp_history[PH0_STAGE])
   else $error("rfc: protocol table read off its stamped bank");
 
   t1_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= T1_STAGE |-> t1_busy == stamp_history[T1_STAGE])
+  assert property (@(posedge aclk) disable iff (!aresetn) t1_busy == stamp_history[T1_STAGE])
   else $error("rfc: T1 read off its stamped bank");
 
   t2_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= T2_STAGE |-> t2_busy == stamp_history[T2_STAGE])
+  assert property (@(posedge aclk) disable iff (!aresetn) t2_busy == stamp_history[T2_STAGE])
   else $error("rfc: T2 read off its stamped bank");
 
   t3_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= T3_STAGE |-> t3_busy == stamp_history[T3_STAGE])
+  assert property (@(posedge aclk) disable iff (!aresetn) t3_busy == stamp_history[T3_STAGE])
   else $error("rfc: T3 read off its stamped bank");
 
   // Coverage of the port meeting traffic
