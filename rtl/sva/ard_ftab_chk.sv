@@ -138,9 +138,10 @@ module ard_ftab_chk #(
   int unsigned since_reset;
   `ARD_COUNT_SINCE_RESET(since_reset, aclk, aresetn, REMOVE_LAG)
 
+  // Reset is a term of each property in this checker, where it is sampled, because the
+  // formal front end that reads the checker refuses $sampled in a disable iff
   a_remove_count :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset < REMOVE_LAG || 8'(remove_inc) == $past(
+  assert property (@(posedge aclk) !aresetn || since_reset < REMOVE_LAG || 8'(remove_inc) == $past(
       cleared_now, REMOVE_LAG
   ))
   else

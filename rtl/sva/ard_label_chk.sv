@@ -60,30 +60,34 @@ module ard_label_chk #(
 
   // Table port handshake
   ack_only_while_req :
-  assert property (@(posedge aclk) disable iff (!aresetn) tbl_ack |-> tbl_req && owned)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) tbl_ack |-> tbl_req && owned)
   else $error("label: tbl_ack without an owned request");
 
   one_ack_per_request :
-  assert property (@(posedge aclk) disable iff (!aresetn) tbl_ack |=> !tbl_ack)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) tbl_ack |=> !tbl_ack)
   else $error("label: tbl_ack held for two cycles");
 
   request_served :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      tbl_req && owned |-> ##[0:SERVE_MAX] tbl_ack)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && owned |-> ##[0:SERVE_MAX] tbl_ack)
   else $error("label: request not served within %0d cycles", SERVE_MAX);
 
   rdata_zero_between_acks :
-  assert property (@(posedge aclk) disable iff (!aresetn) !tbl_ack |-> tbl_rdata == '0)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) !tbl_ack |-> tbl_rdata == '0)
   else $error("label: tbl_rdata not zero outside an ack");
 
   request_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      tbl_req && owned && !tbl_ack |=> tbl_req && request == last_request)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && owned && !tbl_ack |=> tbl_req && request == last_request)
   else $error("label: request changed before its ack");
 
   // One result per packet at the fixed latency
   result_latency :
-  assert property (@(posedge aclk) disable iff (!aresetn) lbl_valid == |stamp_history[LATENCY])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) lbl_valid == |stamp_history[LATENCY])
   else $error("label: lbl_valid does not follow a packet by %0d cycles", LATENCY);
 
   // Every level reads the bank stamped on its packet, at its own stage
@@ -91,23 +95,28 @@ module ard_label_chk #(
     localparam int READ_STAGE = 1 + LEVEL_STAGES * level;
 
     src_stamped_bank :
-    assert property (@(posedge aclk) disable iff (!aresetn)
-        src_busy[2*level+:2] == stamp_history[READ_STAGE])
+    assert property (@(posedge aclk) disable iff (!$sampled(
+        aresetn
+    )) src_busy[2*level+:2] == stamp_history[READ_STAGE])
     else $error("label: source level %0d read a bank not stamped on its packet", level + 1);
 
     dst_stamped_bank :
-    assert property (@(posedge aclk) disable iff (!aresetn)
-        dst_busy[2*level+:2] == stamp_history[READ_STAGE])
+    assert property (@(posedge aclk) disable iff (!$sampled(
+        aresetn
+    )) dst_busy[2*level+:2] == stamp_history[READ_STAGE])
     else $error("label: destination level %0d read a bank not stamped on its packet", level + 1);
   end
 
   // Coverage of the port meeting traffic
   write_beside_traffic :
-  cover property (@(posedge aclk) disable iff (!aresetn) tbl_ack && tbl_we && |stamp_history[2]);
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_ack && tbl_we && |stamp_history[2]);
 
   read_waits_for_traffic :
-  cover property (@(posedge aclk) disable iff (!aresetn)
-      tbl_req && owned && !tbl_we ##1 tbl_req && owned && !tbl_we ##1
-      tbl_req && owned && !tbl_we ##1 tbl_ack);
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && owned && !tbl_we ##1 tbl_req && owned && !tbl_we ##1 tbl_req && owned && !tbl_we ##1
+      tbl_ack);
 
 endmodule

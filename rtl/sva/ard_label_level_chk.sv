@@ -14,13 +14,17 @@ module ard_label_level_chk (
   // At most one access per RAM per cycle
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     one_access_per_ram :
-    assert property (@(posedge clk) disable iff (!aresetn) !(packet_en[bank] && host_bank_en[bank]))
+    assert property (@(posedge clk) disable iff (!$sampled(
+        aresetn
+    )) !(packet_en[bank] && host_bank_en[bank]))
     else $error("label level: packet and host access bank %0d in one cycle", bank);
   end
 
   // A host read returns through the node register, which a packet must not share
   read_in_free_cycle :
-  assert property (@(posedge clk) disable iff (!aresetn) host_en && !host_we |-> !in_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      aresetn
+  )) host_en && !host_we |-> !in_valid)
   else $error("label level: host read beside a packet");
 
 endmodule

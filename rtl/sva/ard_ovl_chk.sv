@@ -42,19 +42,22 @@ module ard_ovl_chk (
 
   // Latencies
   a_cls_latency :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      cls_valid == op_valid_history[`ARD_CLS_LAT])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) cls_valid == op_valid_history[`ARD_CLS_LAT])
   else $error("ard_ovl: cls_valid is not op_valid delayed by %0d cycles", `ARD_CLS_LAT);
 
   a_rfc_latency :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      rfc_valid |-> op_valid_history[`ARD_RFC_LAT])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) rfc_valid |-> op_valid_history[`ARD_RFC_LAT])
   else $error("ard_ovl: RFC result without an operation %0d cycles earlier", `ARD_RFC_LAT);
 
   // Result words
   a_no_match :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= 2 && cls_valid && !match |-> rule == `ARD_RULE_NONE && act == $past(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 2 && cls_valid && !match |-> rule == `ARD_RULE_NONE && act == $past(
       default_action
   ) && !$past(
       rfc_valid && rfc_match, 2
@@ -62,13 +65,15 @@ module ard_ovl_chk (
   else $error("ard_ovl: bad no-match result %h", cls_data);
 
   a_rule_range :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      cls_valid && match |-> rule < `ARD_NUM_RULES)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) cls_valid && match |-> rule < `ARD_NUM_RULES)
   else $error("ard_ovl: rule id %0d out of range", rule);
 
   a_rfc_winner :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= 2 && cls_valid && match && rule < `ARD_RFC_RULES |-> $past(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 2 && cls_valid && match && rule < `ARD_RFC_RULES |-> $past(
       rfc_valid && rfc_match, 2
   ) && rule == {1'b0, $past(
       rfc_rule, 2
@@ -79,12 +84,13 @@ module ard_ovl_chk (
 
   // Coverage
   c_overlay_wins :
-  cover property (@(posedge aclk) disable iff (!aresetn)
-      since_reset >= 2 && cls_valid && match && rule >= `ARD_OVL_BASE && $past(
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 2 && cls_valid && match && rule >= `ARD_OVL_BASE && $past(
       rfc_valid && rfc_match, 2
   ));
 
   c_write_under_traffic :
-  cover property (@(posedge aclk) disable iff (!aresetn) ovl_we && op_valid);
+  cover property (@(posedge aclk) disable iff (!$sampled(aresetn)) ovl_we && op_valid);
 
 endmodule

@@ -71,76 +71,95 @@ module ard_rfc_chk #(
 
   // Table port handshake
   ack_only_while_req :
-  assert property (@(posedge aclk) disable iff (!aresetn) tbl_ack |-> tbl_req && owned)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) tbl_ack |-> tbl_req && owned)
   else $error("rfc: tbl_ack without an owned request");
 
   one_ack_per_request :
-  assert property (@(posedge aclk) disable iff (!aresetn) tbl_ack |=> !tbl_ack)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) tbl_ack |=> !tbl_ack)
   else $error("rfc: tbl_ack held for two cycles");
 
   request_served :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      tbl_req && owned |-> ##[0:SERVE_MAX] tbl_ack)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && owned |-> ##[0:SERVE_MAX] tbl_ack)
   else $error("rfc: request not served within %0d cycles", SERVE_MAX);
 
   rdata_zero_between_acks :
-  assert property (@(posedge aclk) disable iff (!aresetn) !tbl_ack |-> tbl_rdata == '0)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) !tbl_ack |-> tbl_rdata == '0)
   else $error("rfc: tbl_rdata not zero outside an ack");
 
   request_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      tbl_req && owned && !tbl_ack |=> tbl_req && request == last_request)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && owned && !tbl_ack |=> tbl_req && request == last_request)
   else $error("rfc: request changed before its ack");
 
   // Labels arrive for exactly the packets in flight
   label_alignment :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      lbl_valid == |stamp_history[LABEL_LATENCY])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) lbl_valid == |stamp_history[LABEL_LATENCY])
   else $error("rfc: lbl_valid out of step with the packets");
 
   // One result per packet at the fixed latency
   result_latency :
-  assert property (@(posedge aclk) disable iff (!aresetn) rfc_valid == |stamp_history[LATENCY])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) rfc_valid == |stamp_history[LATENCY])
   else $error("rfc: rfc_valid does not follow a packet by %0d cycles", LATENCY);
 
   match_only_when_valid :
-  assert property (@(posedge aclk) disable iff (!aresetn) rfc_match |-> rfc_valid)
+  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) rfc_match |-> rfc_valid)
   else $error("rfc: rfc_match without rfc_valid");
 
   // Every table reads the bank stamped on its packet, at its own stage
   sport_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn) sport_busy == stamp_history[PH0_STAGE])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) sport_busy == stamp_history[PH0_STAGE])
   else $error("rfc: source port table read off its stamped bank");
 
   dport_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn) dport_busy == stamp_history[PH0_STAGE])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) dport_busy == stamp_history[PH0_STAGE])
   else $error("rfc: destination port table read off its stamped bank");
 
   proto_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn) proto_busy == stamp_history[PH0_STAGE])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) proto_busy == stamp_history[PH0_STAGE])
   else $error("rfc: protocol table read off its stamped bank");
 
   t1_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn) t1_busy == stamp_history[T1_STAGE])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) t1_busy == stamp_history[T1_STAGE])
   else $error("rfc: T1 read off its stamped bank");
 
   t2_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn) t2_busy == stamp_history[T2_STAGE])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) t2_busy == stamp_history[T2_STAGE])
   else $error("rfc: T2 read off its stamped bank");
 
   t3_stamped_bank :
-  assert property (@(posedge aclk) disable iff (!aresetn) t3_busy == stamp_history[T3_STAGE])
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) t3_busy == stamp_history[T3_STAGE])
   else $error("rfc: T3 read off its stamped bank");
 
   // Coverage of the port meeting traffic
   access_beside_other_bank :
-  cover property (@(posedge aclk) disable iff (!aresetn)
-      tbl_req && owned && (t1_busy[!tbl_bank] || t2_busy[!tbl_bank] || t3_busy[!tbl_bank]) ##2
-      tbl_ack);
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && owned &&
+      (t1_busy[!tbl_bank] || t2_busy[!tbl_bank] || t3_busy[!tbl_bank]) ##2 tbl_ack);
 
   request_waits_for_bank :
-  cover property (@(posedge aclk) disable iff (!aresetn)
-      tbl_req && owned && !tbl_ack ##1 tbl_req && owned && !tbl_ack ##1
-      tbl_req && owned && !tbl_ack ##1 tbl_ack);
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && owned && !tbl_ack ##1 tbl_req && owned && !tbl_ack ##1 tbl_req && owned && !tbl_ack
+      ##1 tbl_ack);
 
 endmodule
