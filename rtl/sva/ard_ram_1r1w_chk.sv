@@ -12,16 +12,14 @@ module ard_ram_1r1w_chk #(
 );
 
   // Skip the first edge, because the RAM has no reset and its users' enables
-  // hold their random start values until their own reset edge
-  logic armed = 1'b0;
-  always_ff @(posedge clk) armed <= 1'b1;
-
+  // hold their random start values until their own reset edge. The leading
+  // cycle of each attempt does this without a flag or an initial value.
   a_rd_addr_range :
-  assert property (@(posedge clk) armed && rd_en |-> 32'(rd_addr) < DEPTH)
+  assert property (@(posedge clk) 1'b1 ##1 rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("ard_ram_1r1w: read address %0d outside depth %0d", rd_addr, DEPTH);
 
   a_wr_addr_range :
-  assert property (@(posedge clk) armed && wr_en |-> 32'(wr_addr) < DEPTH)
+  assert property (@(posedge clk) 1'b1 ##1 wr_en |-> 32'(wr_addr) < DEPTH)
   else $error("ard_ram_1r1w: write address %0d outside depth %0d", wr_addr, DEPTH);
 
 endmodule

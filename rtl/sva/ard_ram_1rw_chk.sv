@@ -11,16 +11,14 @@ module ard_ram_1rw_chk #(
 );
 
   // Skip the first edge, because the RAM has no reset and its users' enables
-  // hold their random start values until their own reset edge
-  logic armed = 1'b0;
-  always_ff @(posedge clk) armed <= 1'b1;
-
+  // hold their random start values until their own reset edge. The leading
+  // cycle of each attempt does this without a flag or an initial value.
   a_addr_range :
-  assert property (@(posedge clk) armed && en |-> 32'(addr) < DEPTH)
+  assert property (@(posedge clk) 1'b1 ##1 en |-> 32'(addr) < DEPTH)
   else $error("ard_ram_1rw: address %0d outside depth %0d", addr, DEPTH);
 
   a_we_known :
-  assert property (@(posedge clk) armed && en |-> !$isunknown(we))
+  assert property (@(posedge clk) 1'b1 ##1 en |-> !$isunknown(we))
   else $error("ard_ram_1rw: unknown write enable");
 
 endmodule
