@@ -300,18 +300,6 @@ Runs outside CI
    runs shorter forms of the first three and the collision target is
    checked in CI by ``make test-model_placement`` only.
 
-Checker gates after reset
-   The checkers of the hash, cookie, overlay, label and RFC units keep
-   their delay lines of valid bits without a reset, so their latency
-   properties are held for 14 to 34 cycles after every reset, where the
-   flow-table, slot, response, parser and translation checkers reset
-   theirs and check from the first edge. A valid pulse that a short reset
-   left in one of those pipelines and that comes out in the held cycles
-   would not be caught. The RAM checkers' range assertions rest on an
-   ``armed`` flag that reset does not clear, so they rely on the enables
-   being low in reset. These were found by reading the
-   checkers, and no test shows a fault behind them.
-
 Synthesis margins
    The margin of the whole design depends on the RTL of every unit, and
    the worst path lies in the flow table's update loop, the parsers'
