@@ -539,6 +539,18 @@ Checkers under random start values
    d)`` under ``disable iff`` at the first edge when the flops start from
    random values. The checkers avoid that form.
 
+Checker messages and test sources
+   In the four-state simulator the ``$error`` messages of the checkers
+   print the values after the failing edge, not the sampled values that
+   failed, except three messages of the slot checker. The smoke test's own
+   checks passed in a copy of the design whose flow-table key compare never
+   matched, which only ``a_flags_current`` caught, so the smoke test alone
+   says little about the flow table. The top-level stream sources assume
+   that ``s_axis*_tready`` is high out of reset: in a copy of the design
+   whose parser raised it one cycle late, a source withdrew ``tvalid``
+   before the beat was taken, which AXI4-Stream forbids. These were found
+   with deliberate test faults in copies of the design.
+
 Reference model
    The model cannot predict which log records the log FIFO discards, so
    statistics are compared only after traffic has drained, LOG_DROP is
