@@ -64,7 +64,7 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 # Tests run by make test, each a test-NAME target, and those among them that
 # are known to fail. Every known failure has an entry in KNOWN_ISSUES.
 TESTS := prims prims_macros prims_4state
-KNOWN_FAIL := tb_reset_edge1_4state tb_reset_short2_4state tb_reset_short3_4state
+KNOWN_FAIL :=
 KNOWN_ISSUES := doc/known_issues.rst
 
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(addprefix -I,$(INCLUDE_DIRS))

@@ -11,23 +11,7 @@ in ``KNOWN_FAIL`` in the Makefile, and gives the reason.
 Failing tests
 -------------
 
-``tb_reset_edge1_4state``, ``tb_reset_short2_4state``, ``tb_reset_short3_4state``
-   These run the top-level testbench in the four-state simulator with the
-   bound checkers after a power-up reset of 1, 2 and 3 edges, each
-   followed by resets of 1 to 3 cycles in mid-traffic (``reset_edge1`` is
-   ``reset_short1`` without its policy load). The testbench's own checks
-   pass in all three. The four-state simulator evaluates ``disable iff
-   (!aresetn)`` on the current value of ``aresetn``, which the testbench
-   releases with a nonblocking assignment, so the edge where the design
-   is still reset is not disabled there. The control, parser, slot,
-   verdict and state checkers therefore disable on
-   ``!$sampled(aresetn)``, and none of their properties fires in these
-   tests at seed 1. The hash, cookie, overlay, label, RFC, RAM, FIFO and
-   flow-table checkers still disable on ``!aresetn``. In the two-state
-   simulator every checker passes after resets of 1 to 3 cycles
-   (``test-tb_reset_short1`` to ``3``). The smoke test after the usual
-   reset of 8 cycles (``test-tb_smoke_4state``) passes with the same
-   checkers.
+No test is known to fail.
 
 Bounded flow-table proofs
 -------------------------
