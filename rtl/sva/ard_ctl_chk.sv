@@ -128,15 +128,17 @@ module ard_ctl_chk #(
 
   // Responses hold until taken
   a_b_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("ard_ctl: write response dropped or changed before bready");
 
   a_r_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
@@ -153,8 +155,9 @@ module ard_ctl_chk #(
   else $error("ard_ctl: more than one read accepted");
 
   a_b_has_request :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      s_axil_bvalid |-> aw_open == 1 && w_open == 1)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) s_axil_bvalid |-> aw_open == 1 && w_open == 1)
   else $error("ard_ctl: write response without a write");
 
   a_r_has_request :
@@ -162,7 +165,9 @@ module ard_ctl_chk #(
   else $error("ard_ctl: read response without a read");
 
   a_no_awready_while_open :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) aw_open != 0 |-> !s_axil_awready)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) aw_open != 0 |-> !s_axil_awready)
   else $error("ard_ctl: awready while a write address is open");
 
   a_no_wready_while_open :
@@ -170,20 +175,24 @@ module ard_ctl_chk #(
   else $error("ard_ctl: wready while write data is open");
 
   a_no_arready_while_open :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) ar_open != 0 |-> !s_axil_arready)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) ar_open != 0 |-> !s_axil_arready)
   else $error("ard_ctl: arready while a read is open");
 
   // Master side of the handshakes
   a_master_aw_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ))
   else $error("ard_ctl: master withdrew or changed AW");
 
   a_master_w_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
       s_axil_wstrb
@@ -191,16 +200,18 @@ module ard_ctl_chk #(
   else $error("ard_ctl: master withdrew or changed W");
 
   a_master_ar_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ))
   else $error("ard_ctl: master withdrew or changed AR");
 
   // Table port
   a_tbl_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      tbl_req && !(lbl_tbl_ack || rfc_tbl_ack) |=> tbl_req && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && !(lbl_tbl_ack || rfc_tbl_ack) |=> tbl_req && $stable(
       tbl_we
   ) && $stable(
       tbl_bank
@@ -214,22 +225,27 @@ module ard_ctl_chk #(
   else $error("ard_ctl: table request dropped or changed before its ack");
 
   a_tbl_lbl_owner :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      lbl_tbl_ack |-> tbl_req && tbl_id < `ARD_T_PH0_SPORT)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) lbl_tbl_ack |-> tbl_req && tbl_id < `ARD_T_PH0_SPORT)
   else $error("ard_ctl: label ack for table %0d", tbl_id);
 
   a_tbl_rfc_owner :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      rfc_tbl_ack |-> tbl_req && tbl_id >= `ARD_T_PH0_SPORT && tbl_id <= `ARD_T_BANKREG)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) rfc_tbl_ack |-> tbl_req && tbl_id >= `ARD_T_PH0_SPORT && tbl_id <= `ARD_T_BANKREG)
   else $error("ard_ctl: RFC ack for table %0d", tbl_id);
 
   a_tbl_write_shadow :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) tbl_req && tbl_we |-> tbl_bank != epoch)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req && tbl_we |-> tbl_bank != epoch)
   else $error("ard_ctl: table write to the active bank %0d", epoch);
 
   a_tbl_write_start :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      since_reset >= 1 && tbl_req && tbl_we && !$past(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && tbl_req && tbl_we && !$past(
       tbl_req
   ) |-> !$past(
       commit_pending
@@ -238,7 +254,9 @@ module ard_ctl_chk #(
 
   // Epoch flips only inside a commit, onto a valid bank, with no write open
   a_flip_pending :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) since_reset >= 1 && $changed(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && $changed(
       epoch
   ) |-> $past(
       commit_pending
@@ -246,13 +264,17 @@ module ard_ctl_chk #(
   else $error("ard_ctl: epoch flipped without COMMIT_PENDING");
 
   a_flip_valid :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) since_reset >= 1 && $changed(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && $changed(
       epoch
   ) |-> policy_valid[epoch])
   else $error("ard_ctl: epoch flipped to a bank without a policy");
 
   a_flip_no_write :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) since_reset >= 1 && $changed(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && $changed(
       epoch
   ) |-> !$past(
       tbl_req && tbl_we
@@ -260,8 +282,9 @@ module ard_ctl_chk #(
   else $error("ard_ctl: epoch flipped with a table write open");
 
   a_reval_at_flip :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      reval_start |-> since_reset >= 1 && $changed(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) reval_start |-> since_reset >= 1 && $changed(
       epoch
   ))
   else $error("ard_ctl: revalidation started outside a flip");
@@ -273,8 +296,9 @@ module ard_ctl_chk #(
 
   // Flow commands
   a_hcmd_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      hcmd_valid && !hcmd_ready |=> hcmd_valid && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_valid && !hcmd_ready |=> hcmd_valid && $stable(
       hcmd_kind
   ) && $stable(
       hcmd_key
@@ -288,40 +312,49 @@ module ard_ctl_chk #(
   else $error("ard_ctl: flow command dropped or changed before hcmd_ready");
 
   a_hcmd_insert_args :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      hcmd_valid && hcmd_kind == `ARD_OP_INSERT |->
-      hcmd_timeout >= 32'd1000 && hcmd_timeout <= 32'd3600000000)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_valid &&
+      hcmd_kind == `ARD_OP_INSERT |-> hcmd_timeout >= 32'd1000 && hcmd_timeout <= 32'd3600000000)
   else $error("ard_ctl: insert issued with timeout %0d", hcmd_timeout);
 
   a_hcmd_one_open :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      hcmd_valid |-> results_open == 0 && flushes_open == 0)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) hcmd_valid |-> results_open == 0 && flushes_open == 0)
   else $error("ard_ctl: flow command issued while another is open");
 
   a_hres_expected :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) hres_valid |-> results_open != 0)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) hres_valid |-> results_open != 0)
   else $error("ard_ctl: flow result without a command");
 
   a_flush_done_expected :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) flush_done |-> flushes_open != 0)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) flush_done |-> flushes_open != 0)
   else $error("ard_ctl: flush_done without a flush");
 
   // Counter ports
   a_cnt_rd_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      cnt_rd_req && !cnt_rd_ack |=> cnt_rd_req && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) cnt_rd_req && !cnt_rd_ack |=> cnt_rd_req && $stable(
       cnt_rd_rule
   ))
   else $error("ard_ctl: counter read dropped or changed before its ack");
 
   a_cnt_rd_rule :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      cnt_rd_req |-> int'(cnt_rd_rule) < CNT_RULES)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) cnt_rd_req |-> int'(cnt_rd_rule) < CNT_RULES)
   else $error("ard_ctl: counter read of rule %0d", cnt_rd_rule);
 
   a_cnt_clr_rule :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      cnt_clr_req && !cnt_clr_all |-> int'(cnt_clr_rule) < CNT_RULES)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) cnt_clr_req && !cnt_clr_all |-> int'(cnt_clr_rule) < CNT_RULES)
   else $error("ard_ctl: counter clear of rule %0d", cnt_clr_rule);
 
   // Table and overlay writes stay inside the tables of this build
@@ -342,17 +375,23 @@ module ard_ctl_chk #(
   endfunction
 
   a_tbl_in_table :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      tbl_req |-> int'(tbl_addr) < table_depth(tbl_id))
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) tbl_req |-> int'(tbl_addr) < table_depth(
+      tbl_id
+  ))
   else $error("ard_ctl: table %0d access at entry %0d", tbl_id, tbl_addr);
 
   a_ovl_in_rules :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) ovl_we |-> int'(ovl_index) < OVL_RULES)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) ovl_we |-> int'(ovl_index) < OVL_RULES)
   else $error("ard_ctl: overlay write to slot %0d", ovl_index);
 
   a_cnt_clr_hold :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      cnt_clr_req && !cnt_clr_ack |=> cnt_clr_req && $stable(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) cnt_clr_req && !cnt_clr_ack |=> cnt_clr_req && $stable(
       cnt_clr_rule
   ) && $stable(
       cnt_clr_all
@@ -369,7 +408,9 @@ module ard_ctl_chk #(
 
   // Interrupt line follows the enabled status bits
   a_irq_level :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn)) 1'b1 |=> irq == |($past(
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) 1'b1 |=> irq == |($past(
       irq_status
   ) & $past(
       irq_enable
@@ -393,8 +434,9 @@ module ard_ctl_chk #(
   end
 
   a_stat_count :
-  assert property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      since_reset >= 1 |-> stat_value == stat_expect)
+  assert property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 |-> stat_value == stat_expect)
   else $error("ard_ctl: a statistic differs from the sum of its increments");
 
   // Coverage
@@ -402,10 +444,15 @@ module ard_ctl_chk #(
   cover property (@(posedge aclk) disable iff (!$sampled(aresetn)) b_take ##1 aw_take);
 
   c_commit_refusal :
-  cover property (@(posedge aclk) disable iff (!$sampled(aresetn))
-      commit_pending && s_axil_bvalid && s_axil_bresp == 2'b10);
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) commit_pending && s_axil_bvalid && s_axil_bresp == 2'b10);
 
   c_flip :
-  cover property (@(posedge aclk) disable iff (!$sampled(aresetn)) since_reset >= 1 && $changed(epoch));
+  cover property (@(posedge aclk) disable iff (!$sampled(
+      aresetn
+  )) since_reset >= 1 && $changed(
+      epoch
+  ));
 
 endmodule
