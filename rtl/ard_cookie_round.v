@@ -19,8 +19,6 @@ module ard_cookie_round #(
   localparam ROTATE_V3_SECOND = 21;
   localparam ROTATE_V1_SECOND = 17;
 
-  `include "ard_adders.vh"
-
   function [LANE_W-1:0] rotate_left;
     input [LANE_W-1:0] lane;
     input integer amount;
@@ -40,11 +38,25 @@ module ard_cookie_round #(
   assign v3 = state_in[3*LANE_W+:LANE_W];
 
   // One add per lane pair
+  wire [LANE_W-1:0] addend_v0;
+  wire [LANE_W-1:0] addend_v2;
   wire [LANE_W-1:0] sum_v0;
   wire [LANE_W-1:0] sum_v2;
 
-  assign sum_v0 = HALF == 0 ? prefix_add(v0, v1) : prefix_add(v0, v3);
-  assign sum_v2 = HALF == 0 ? prefix_add(v2, v3) : prefix_add(v2, v1);
+  assign addend_v0 = HALF == 0 ? v1 : v3;
+  assign addend_v2 = HALF == 0 ? v3 : v1;
+
+  ard_cookie_add u_add_v0 (
+      .left (v0),
+      .right(addend_v0),
+      .sum  (sum_v0)
+  );
+
+  ard_cookie_add u_add_v2 (
+      .left (v2),
+      .right(addend_v2),
+      .sum  (sum_v2)
+  );
 
   // Rotate and mix in the message words
   reg [LANE_W-1:0] v0_next;

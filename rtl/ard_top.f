@@ -17,6 +17,7 @@ rtl/ard_ovl_match.v
 rtl/ard_ovl_min.v
 rtl/ard_ovl.v
 rtl/ard_hash.v
+rtl/ard_cookie_add.v
 rtl/ard_cookie_round.v
 rtl/ard_cookie_sip.v
 rtl/ard_cookie.v
