@@ -298,8 +298,6 @@ Update loop after the select
    loop's select on the path into ``wb_flushed``, so the one-cycle loop
    holds a little logic after its selection. The bound checker checks
    the value, so only timing is at stake, and the unit meets its clock.
-   ``scanned_bits`` in ``rtl/ard_ftab_precheck.v`` is 3 bits wide, which
-   holds only while the policy generation ``ARD_GEN_W`` is 2 bits.
 
 Flush tests of the write-back entry
    The four registered flush tests of the write-back entry
@@ -308,15 +306,7 @@ Flush tests of the write-back entry
    caught only by the comparison with the model. The ``flush_near``
    sequence of ``test-ftab-unit`` answers a flow one to four slots behind
    a write of its entry, on both sides of a flush of its rule, and it
-   fails with either of two such faults planted in copies. The names
-   ``next_rule_*`` of ``rtl/ard_ftab_upd.v`` suggest one operation behind
-   where four are meant, the count of four operations behind is a bare 4
-   in five files, the port list of ``u_upd`` in ``rtl/ard_ftab.v`` is not
-   aligned around a concatenation of five lines, and a comment of
-   ``rtl/ard_ftab_store.v`` speaks of a copy of the written way. None of
-   these changes the function, and they wait for the next change of the
-   flow table, so that the synthesis and layout figures of this revision
-   stand.
+   fails with either of two such faults planted in copies.
 
 Check-stage ports
    The flow table passes about 40 results of its check stage

@@ -257,6 +257,7 @@
 `define ARD_FT_BUCKETS        1024
 `define ARD_FT_BKT_W          10
 `define ARD_FT_WAYS           8
+`define ARD_FT_BEHIND         4
 `define ARD_CANON_W           297
 
 // Flow states

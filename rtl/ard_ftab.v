@@ -124,49 +124,49 @@ module ard_ftab #(
     end
   end
   // Operation context and its relations to the operations ahead
-  wire [    CTX_W-1:0] ctx_f1;
-  wire [    CTX_W-1:0] ctx_f2;
-  wire [    CTX_W-1:0] ctx_f3;
-  wire [    CTX_W-1:0] ctx_f4;
-  wire [    CTX_W-1:0] ctx_u;
-  wire [  CANON_W-1:0] canon_f2;
-  wire [  CANON_W-1:0] canon_u;
-  wire [  4*BKT_W-1:0] index_u;
-  wire [    REL_W-1:0] rel_f1;
-  wire [    REL_W-1:0] rel_f2;
-  wire [    REL_W-1:0] rel_f3;
-  wire [    REL_W-1:0] rel_f4;
-  wire [    REL_W-1:0] rel_u;
+  wire [         CTX_W-1:0] ctx_f1;
+  wire [         CTX_W-1:0] ctx_f2;
+  wire [         CTX_W-1:0] ctx_f3;
+  wire [         CTX_W-1:0] ctx_f4;
+  wire [         CTX_W-1:0] ctx_u;
+  wire [       CANON_W-1:0] canon_f2;
+  wire [       CANON_W-1:0] canon_u;
+  wire [       4*BKT_W-1:0] index_u;
+  wire [         REL_W-1:0] rel_f1;
+  wire [         REL_W-1:0] rel_f2;
+  wire [         REL_W-1:0] rel_f3;
+  wire [         REL_W-1:0] rel_f4;
+  wire [         REL_W-1:0] rel_u;
 
   // Write-back registers of the update stage, and the same one cycle older
-  wire [          3:0] wb_wen;
-  wire [  4*BKT_W-1:0] wb_index;
-  wire [    IMG_W-1:0] wb_image;
-  wire [    SLOTS-1:0] wb_way;
-  wire                 wb_scan;
-  wire                 wb_new_key;
-  wire [     FE_W-1:0] wb_entry;
-  wire                 wb_updated;
-  wire                 wb_created;
-  wire                 wb_host;
-  wire [          1:0] wb_wr_end;
-  wire [          1:0] wb_wr_maxend;
-  wire [          1:0] wb_wr_maxwin;
-  wire [          1:0] wb_wr_scale;
-  wire [          1:0] wb_wr_finend;
-  wire [          1:0] wb_live_at;
-  wire [          3:0] wb_flushed;
-  wire                 wb_seen_fresh;
-  wire                 wb_tmo_set;
-  wire [`ARD_ST_W-1:0] wb_tmo_state;
-  wire                 wb_tmo_ge1;
-  wire                 wb_tmo_ge2;
-  wire                 wb_keep;
-  wire                 wb_estab;
-  wire                 wb_sent;
-  wire [          3:0] wb2_wen;
-  wire [    IMG_W-1:0] wb2_image;
-  wire [    SLOTS-1:0] wb_loop_valid;
+  wire [               3:0] wb_wen;
+  wire [       4*BKT_W-1:0] wb_index;
+  wire [         IMG_W-1:0] wb_image;
+  wire [         SLOTS-1:0] wb_way;
+  wire                      wb_scan;
+  wire                      wb_new_key;
+  wire [          FE_W-1:0] wb_entry;
+  wire                      wb_updated;
+  wire                      wb_created;
+  wire                      wb_host;
+  wire [               1:0] wb_wr_end;
+  wire [               1:0] wb_wr_maxend;
+  wire [               1:0] wb_wr_maxwin;
+  wire [               1:0] wb_wr_scale;
+  wire [               1:0] wb_wr_finend;
+  wire [               1:0] wb_live_at;
+  wire [`ARD_FT_BEHIND-1:0] wb_flushed;
+  wire                      wb_seen_fresh;
+  wire                      wb_tmo_set;
+  wire [     `ARD_ST_W-1:0] wb_tmo_state;
+  wire                      wb_tmo_ge1;
+  wire                      wb_tmo_ge2;
+  wire                      wb_keep;
+  wire                      wb_estab;
+  wire                      wb_sent;
+  wire [               3:0] wb2_wen;
+  wire [         IMG_W-1:0] wb2_image;
+  wire [         SLOTS-1:0] wb_loop_valid;
 
   ard_ftab_ctx #(
       .BUCKETS   (BUCKETS),
@@ -288,7 +288,7 @@ module ard_ftab #(
       .wb_scan           (wb_scan),
       .wb_new_key        (wb_new_key),
       .wb_live_at        (wb_live_at),
-      .wb_flushed        (wb_flushed[2:0]),
+      .wb_flushed        (wb_flushed[`ARD_FT_BEHIND-2:0]),
       .wb_entry          (wb_entry),
       .wb_updated        (wb_updated),
       .wb_created        (wb_created),
@@ -355,243 +355,250 @@ module ard_ftab #(
 
   // Update loop. The write one ahead comes straight from the write-back registers, and every
   // compare against it was made ahead of the loop, so the loop only selects.
-  wire [           3:0] upd_wen;
-  wire [     IMG_W-1:0] upd_base;
-  wire [     SLOTS-1:0] upd_way;
-  wire [     SLOTS-1:0] upd_scan_live;
-  wire                  upd_scan;
-  wire                  upd_new_key;
-  wire [      FE_W-1:0] upd_entry;
-  wire                  upd_updated;
-  wire                  upd_created;
-  wire                  upd_host;
-  wire [           1:0] upd_wr_end;
-  wire [           1:0] upd_wr_maxend;
-  wire [           1:0] upd_wr_maxwin;
-  wire [           1:0] upd_wr_scale;
-  wire [           1:0] upd_wr_finend;
-  wire [           1:0] upd_live_at;
-  wire [           3:0] upd_flushed;
-  wire                  upd_seen_fresh;
-  wire                  upd_tmo_set;
-  wire [ `ARD_ST_W-1:0] upd_tmo_state;
-  wire                  upd_tmo_ge1;
-  wire                  upd_tmo_ge2;
-  wire                  upd_vd_fwd;
-  wire [`ARD_RSN_W-1:0] upd_vd_reason;
-  wire [ `ARD_ST_W-1:0] upd_vd_state;
-  wire [ `ARD_CS_W-1:0] upd_host_status;
-  wire                  upd_host_hit;
-  wire [ `ARD_ST_W-1:0] upd_hit_state;
-  wire [          31:0] upd_hit_seen;
-  wire [    RULE_W-1:0] upd_hit_rule;
-  wire [          31:0] upd_hit_tmo;
-  wire [     SLOTS+4:0] upd_stats;
-  wire                  upd_keep;
-  wire                  upd_estab;
-  wire                  upd_sent;
-  wire [ `ARD_DK_W-1:0] upd_desc_kind;
-  wire                  upd_desc_gap;
-  wire                  upd_xlate;
-  wire                  upd_from_client;
-  wire [          31:0] upd_delta;
-  wire [          31:0] upd_client_end;
-  wire [          31:0] upd_client_maxwin;
-  wire [           3:0] upd_client_scale;
-  wire [           1:0] upd_client_mssc;
-  wire [           3:0] upd_client_ws;
-  wire [           5:0] upd_px_stats;
+  wire [                      3:0] upd_wen;
+  wire [                IMG_W-1:0] upd_base;
+  wire [                SLOTS-1:0] upd_way;
+  wire [                SLOTS-1:0] upd_scan_live;
+  wire                             upd_scan;
+  wire                             upd_new_key;
+  wire [                 FE_W-1:0] upd_entry;
+  wire                             upd_updated;
+  wire                             upd_created;
+  wire                             upd_host;
+  wire [                      1:0] upd_wr_end;
+  wire [                      1:0] upd_wr_maxend;
+  wire [                      1:0] upd_wr_maxwin;
+  wire [                      1:0] upd_wr_scale;
+  wire [                      1:0] upd_wr_finend;
+  wire [                      1:0] upd_live_at;
+  wire [       `ARD_FT_BEHIND-1:0] upd_flushed;
+  wire                             upd_seen_fresh;
+  wire                             upd_tmo_set;
+  wire [            `ARD_ST_W-1:0] upd_tmo_state;
+  wire                             upd_tmo_ge1;
+  wire                             upd_tmo_ge2;
+  wire                             upd_vd_fwd;
+  wire [           `ARD_RSN_W-1:0] upd_vd_reason;
+  wire [            `ARD_ST_W-1:0] upd_vd_state;
+  wire [            `ARD_CS_W-1:0] upd_host_status;
+  wire                             upd_host_hit;
+  wire [            `ARD_ST_W-1:0] upd_hit_state;
+  wire [                     31:0] upd_hit_seen;
+  wire [               RULE_W-1:0] upd_hit_rule;
+  wire [                     31:0] upd_hit_tmo;
+  wire [                SLOTS+4:0] upd_stats;
+  wire                             upd_keep;
+  wire                             upd_estab;
+  wire                             upd_sent;
+  wire [            `ARD_DK_W-1:0] upd_desc_kind;
+  wire                             upd_desc_gap;
+  wire                             upd_xlate;
+  wire                             upd_from_client;
+  wire [                     31:0] upd_delta;
+  wire [                     31:0] upd_client_end;
+  wire [                     31:0] upd_client_maxwin;
+  wire [                      3:0] upd_client_scale;
+  wire [                      1:0] upd_client_mssc;
+  wire [                      3:0] upd_client_ws;
+  wire [                      5:0] upd_px_stats;
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
-  wire [     SLOTS-1:0] view_key_equal;
-  wire [     SLOTS-1:0] view_live;
+  wire [                SLOTS-1:0] view_key_equal;
+  wire [                SLOTS-1:0] view_live;
   // verilator lint_on UNUSEDSIGNAL
+
+  // Flush stamps of the operations behind, now in stages f4 to f1
+  wire [`ARD_FT_BEHIND*RULE_W-1:0] behind_frule_u;
+  wire [       `ARD_FT_BEHIND-1:0] behind_fmark_u;
+
+  assign behind_frule_u = {
+    ctx_f4[C_FRULE+:RULE_W],
+    ctx_f3[C_FRULE+:RULE_W],
+    ctx_f2[C_FRULE+:RULE_W],
+    ctx_f1[C_FRULE+:RULE_W]
+  };
+  assign behind_fmark_u = {ctx_f4[C_FMARK], ctx_f3[C_FMARK], ctx_f2[C_FMARK], ctx_f1[C_FMARK]};
 
   ard_ftab_upd #(
       .WAYS  (WAYS),
       .TABLES(TABLES),
       .CNT_W (CNT_W)
   ) u_upd (
-      .op_pkt(ctx_u[C_PKT]),
-      .op_insert(ctx_u[C_INS]),
-      .op_query(ctx_u[C_QRY]),
-      .op_delete(ctx_u[C_DEL]),
-      .op_scan(ctx_u[C_SCAN]),
-      .op_access(ctx_u[C_ACC]),
-      .exc_set(ctx_u[C_EXC]),
-      .exc_fwd_bit(ctx_u[C_EXCFWD]),
-      .policy_ok(ctx_u[C_POLOK]),
-      .nopolicy_fwd(nopolicy_fwd),
-      .collision_fwd(collision_fwd),
-      .stateless(ctx_u[C_STATELESS]),
-      .match(ctx_u[C_MATCH]),
-      .action(ctx_u[C_ACT+:`ARD_ACT_W]),
-      .rule(ctx_u[C_RULE+:RULE_W]),
-      .can_create(ctx_u[C_CREATE]),
-      .bad_cmd(ctx_u[C_BAD]),
-      .is_tcp(ctx_u[C_TCP]),
-      .is_udp(ctx_u[C_UDP]),
-      .is_icmp(ctx_u[C_ICMP]),
-      .syn(ctx_u[C_SYN]),
-      .ack(ctx_u[C_ACK]),
-      .rst(ctx_u[C_RST]),
-      .fin(ctx_u[C_FIN]),
-      .side(ctx_u[C_DIR]),
-      .own_scale(ctx_u[C_SC+:4]),
-      .seq_end(ctx_u[C_END+:32]),
-      .now(ctx_u[C_NOW+:32]),
-      .fmark(ctx_u[C_FMARK]),
-      .behind_frule({
-        ctx_f4[C_FRULE+:RULE_W],
-        ctx_f3[C_FRULE+:RULE_W],
-        ctx_f2[C_FRULE+:RULE_W],
-        ctx_f1[C_FRULE+:RULE_W]
-      }),
-      .behind_fmark({ctx_f4[C_FMARK], ctx_f3[C_FMARK], ctx_f2[C_FMARK], ctx_f1[C_FMARK]}),
-      .gen(ctx_u[C_GEN+:`ARD_GEN_W]),
-      .host_state_arg(ctx_u[C_HSTATE+:`ARD_ST_W]),
-      .host_tmo_arg(ctx_u[C_HTMO+:32]),
-      .host_rule_arg(ctx_u[C_HRULE+:RULE_W]),
-      .host_tmo_ge1(ctx_u[C_HTGE1]),
-      .canon(canon_u),
-      .lone_syn_tcp(ctx_u[C_LSYN]),
-      .cookie_ack(ctx_u[C_CACK]),
-      .cookie_ok(ctx_u[C_CKOK]),
-      .payload_zero(ctx_u[C_PAYZ]),
-      .seq_no(ctx_u[C_SEQ+:32]),
-      .cookie(ctx_u[C_COOKIE+:32]),
-      .cookie_ws(ctx_u[C_CKWS+:4]),
-      .cookie_win(ctx_u[C_PWIN+:32]),
-      .new_delta(new_delta_u),
-      .new_delta_one(new_delta_one_u),
-      .seq_c_end(seq_c_end_u),
-      .cookie_delta(cookie_delta_u),
-      .resend_due(resend_due_u),
-      .resend_zero(resend_zero_u),
-      .resend_one(resend_one_u),
-      .live_host(live_host_u),
-      .live_ahead_host(live_ahead_host_u),
-      .p2_ack_is_r_end(p2_ack_is_r_end_u),
-      .p2_maxend_grows(p2_maxend_grows_u),
-      .images(images_u),
-      .key_equal(key_equal_u),
-      .live(live_u),
-      .cand(cand_u),
-      .cand_entry(cand_entry_u),
+      .op_pkt          (ctx_u[C_PKT]),
+      .op_insert       (ctx_u[C_INS]),
+      .op_query        (ctx_u[C_QRY]),
+      .op_delete       (ctx_u[C_DEL]),
+      .op_scan         (ctx_u[C_SCAN]),
+      .op_access       (ctx_u[C_ACC]),
+      .exc_set         (ctx_u[C_EXC]),
+      .exc_fwd_bit     (ctx_u[C_EXCFWD]),
+      .policy_ok       (ctx_u[C_POLOK]),
+      .nopolicy_fwd    (nopolicy_fwd),
+      .collision_fwd   (collision_fwd),
+      .stateless       (ctx_u[C_STATELESS]),
+      .match           (ctx_u[C_MATCH]),
+      .action          (ctx_u[C_ACT+:`ARD_ACT_W]),
+      .rule            (ctx_u[C_RULE+:RULE_W]),
+      .can_create      (ctx_u[C_CREATE]),
+      .bad_cmd         (ctx_u[C_BAD]),
+      .is_tcp          (ctx_u[C_TCP]),
+      .is_udp          (ctx_u[C_UDP]),
+      .is_icmp         (ctx_u[C_ICMP]),
+      .syn             (ctx_u[C_SYN]),
+      .ack             (ctx_u[C_ACK]),
+      .rst             (ctx_u[C_RST]),
+      .fin             (ctx_u[C_FIN]),
+      .side            (ctx_u[C_DIR]),
+      .own_scale       (ctx_u[C_SC+:4]),
+      .seq_end         (ctx_u[C_END+:32]),
+      .now             (ctx_u[C_NOW+:32]),
+      .fmark           (ctx_u[C_FMARK]),
+      .behind_frule    (behind_frule_u),
+      .behind_fmark    (behind_fmark_u),
+      .gen             (ctx_u[C_GEN+:`ARD_GEN_W]),
+      .host_state_arg  (ctx_u[C_HSTATE+:`ARD_ST_W]),
+      .host_tmo_arg    (ctx_u[C_HTMO+:32]),
+      .host_rule_arg   (ctx_u[C_HRULE+:RULE_W]),
+      .host_tmo_ge1    (ctx_u[C_HTGE1]),
+      .canon           (canon_u),
+      .lone_syn_tcp    (ctx_u[C_LSYN]),
+      .cookie_ack      (ctx_u[C_CACK]),
+      .cookie_ok       (ctx_u[C_CKOK]),
+      .payload_zero    (ctx_u[C_PAYZ]),
+      .seq_no          (ctx_u[C_SEQ+:32]),
+      .cookie          (ctx_u[C_COOKIE+:32]),
+      .cookie_ws       (ctx_u[C_CKWS+:4]),
+      .cookie_win      (ctx_u[C_PWIN+:32]),
+      .new_delta       (new_delta_u),
+      .new_delta_one   (new_delta_one_u),
+      .seq_c_end       (seq_c_end_u),
+      .cookie_delta    (cookie_delta_u),
+      .resend_due      (resend_due_u),
+      .resend_zero     (resend_zero_u),
+      .resend_one      (resend_one_u),
+      .live_host       (live_host_u),
+      .live_ahead_host (live_ahead_host_u),
+      .p2_ack_is_r_end (p2_ack_is_r_end_u),
+      .p2_maxend_grows (p2_maxend_grows_u),
+      .images          (images_u),
+      .key_equal       (key_equal_u),
+      .live            (live_u),
+      .cand            (cand_u),
+      .cand_entry      (cand_entry_u),
       .cand_gen_scanned(cand_gen_scanned_u),
-      .ahead_fmark(ahead_fmark_u),
-      .count(count_u),
-      .count_up(count_up_u),
-      .count_down(count_down_u),
-      .check_1(check_1_u),
-      .check_2(check_2_u),
-      .check_3(check_3_u),
-      .check_4(check_4_u),
-      .win_grows(win_grows_u),
-      .end_grows(end_grows_u),
-      .maxend_grows(maxend_grows_u),
-      .fin_acked(fin_acked_u),
-      .ack_is_s_end(ack_is_s_end_u),
-      .ack_is_r_end(ack_is_r_end_u),
-      .live_reg(live_reg_u),
-      .live_tmo(live_tmo_u),
-      .cand_tmo_ge1(tmo_ge1_u),
-      .cand_tmo_ge2(tmo_ge2_u),
-      .wins(wins_u),
-      .wins_min1(wins_min1_u),
-      .end_limit(end_limit_u),
-      .ack_limit(ack_limit_u),
-      .check_3_xs(check_3_xs_u),
-      .check_4_xs(check_4_xs_u),
-      .fin_acked_xs(fin_acked_xs_u),
-      .ack_is_r_end_xs(ack_is_r_end_xs_u),
-      .maxend_grows_xs(maxend_grows_xs_u),
-      .ack_limit_xs(ack_limit_xs_u),
-      .check_3_x1(check_3_x1_u),
-      .check_4_x1(check_4_x1_u),
-      .fin_acked_x1(fin_acked_x1_u),
-      .ack_is_r_end_x1(ack_is_r_end_x1_u),
-      .maxend_grows_x1(maxend_grows_x1_u),
-      .ack_limit_x1(ack_limit_x1_u),
-      .key_same(rel_u[R_CEQ1]),
-      .same_index(rel_u[R_IDX1+:4]),
-      .late(rel_u[R_LATE1]),
-      .timeouts(timeouts_reg),
-      .timeouts_ge1(timeouts_ge1_reg),
-      .timeouts_ge2(timeouts_ge2_reg),
-      .ahead_wen(wb_wen),
-      .ahead_image(wb_image),
-      .ahead_valid(wb_loop_valid),
-      .ahead_way(wb_way),
-      .ahead_scan(wb_scan),
-      .ahead_new_key(wb_new_key),
-      .ahead_entry(wb_entry),
-      .ahead_updated(wb_updated),
-      .ahead_created(wb_created),
-      .ahead_host(wb_host),
-      .ahead_wr_end(wb_wr_end),
-      .ahead_wr_maxend(wb_wr_maxend),
-      .ahead_wr_maxwin(wb_wr_maxwin),
-      .ahead_wr_scale(wb_wr_scale),
-      .ahead_wr_finend(wb_wr_finend),
-      .ahead_live_at(wb_live_at),
-      .ahead_flushed(wb_flushed[3]),
+      .ahead_fmark     (ahead_fmark_u),
+      .count           (count_u),
+      .count_up        (count_up_u),
+      .count_down      (count_down_u),
+      .check_1         (check_1_u),
+      .check_2         (check_2_u),
+      .check_3         (check_3_u),
+      .check_4         (check_4_u),
+      .win_grows       (win_grows_u),
+      .end_grows       (end_grows_u),
+      .maxend_grows    (maxend_grows_u),
+      .fin_acked       (fin_acked_u),
+      .ack_is_s_end    (ack_is_s_end_u),
+      .ack_is_r_end    (ack_is_r_end_u),
+      .live_reg        (live_reg_u),
+      .live_tmo        (live_tmo_u),
+      .cand_tmo_ge1    (tmo_ge1_u),
+      .cand_tmo_ge2    (tmo_ge2_u),
+      .wins            (wins_u),
+      .wins_min1       (wins_min1_u),
+      .end_limit       (end_limit_u),
+      .ack_limit       (ack_limit_u),
+      .check_3_xs      (check_3_xs_u),
+      .check_4_xs      (check_4_xs_u),
+      .fin_acked_xs    (fin_acked_xs_u),
+      .ack_is_r_end_xs (ack_is_r_end_xs_u),
+      .maxend_grows_xs (maxend_grows_xs_u),
+      .ack_limit_xs    (ack_limit_xs_u),
+      .check_3_x1      (check_3_x1_u),
+      .check_4_x1      (check_4_x1_u),
+      .fin_acked_x1    (fin_acked_x1_u),
+      .ack_is_r_end_x1 (ack_is_r_end_x1_u),
+      .maxend_grows_x1 (maxend_grows_x1_u),
+      .ack_limit_x1    (ack_limit_x1_u),
+      .key_same        (rel_u[R_CEQ1]),
+      .same_index      (rel_u[R_IDX1+:4]),
+      .late            (rel_u[R_LATE1]),
+      .timeouts        (timeouts_reg),
+      .timeouts_ge1    (timeouts_ge1_reg),
+      .timeouts_ge2    (timeouts_ge2_reg),
+      .ahead_wen       (wb_wen),
+      .ahead_image     (wb_image),
+      .ahead_valid     (wb_loop_valid),
+      .ahead_way       (wb_way),
+      .ahead_scan      (wb_scan),
+      .ahead_new_key   (wb_new_key),
+      .ahead_entry     (wb_entry),
+      .ahead_updated   (wb_updated),
+      .ahead_created   (wb_created),
+      .ahead_host      (wb_host),
+      .ahead_wr_end    (wb_wr_end),
+      .ahead_wr_maxend (wb_wr_maxend),
+      .ahead_wr_maxwin (wb_wr_maxwin),
+      .ahead_wr_scale  (wb_wr_scale),
+      .ahead_wr_finend (wb_wr_finend),
+      .ahead_live_at   (wb_live_at),
+      .ahead_flushed   (wb_flushed[`ARD_FT_BEHIND-1]),
       .ahead_seen_fresh(wb_seen_fresh),
-      .ahead_tmo_set(wb_tmo_set),
-      .ahead_tmo_state(wb_tmo_state),
-      .ahead_tmo_ge1(wb_tmo_ge1),
-      .ahead_tmo_ge2(wb_tmo_ge2),
-      .ahead_keep(wb_keep),
-      .ahead_estab(wb_estab),
-      .ahead_sent(wb_sent),
-      .wr_wen(upd_wen),
-      .wr_base(upd_base),
-      .wr_way(upd_way),
-      .wr_scan_live(upd_scan_live),
-      .wr_scan(upd_scan),
-      .wr_new_key(upd_new_key),
-      .wr_entry(upd_entry),
-      .wr_updated(upd_updated),
-      .wr_created(upd_created),
-      .wr_host(upd_host),
-      .wr_end(upd_wr_end),
-      .wr_maxend(upd_wr_maxend),
-      .wr_maxwin(upd_wr_maxwin),
-      .wr_scale(upd_wr_scale),
-      .wr_finend(upd_wr_finend),
-      .wr_live_at(upd_live_at),
-      .wr_flushed(upd_flushed),
-      .wr_seen_fresh(upd_seen_fresh),
-      .wr_tmo_set(upd_tmo_set),
-      .wr_tmo_state(upd_tmo_state),
-      .wr_tmo_ge1(upd_tmo_ge1),
-      .wr_tmo_ge2(upd_tmo_ge2),
-      .wr_keep(upd_keep),
-      .wr_estab(upd_estab),
-      .wr_sent(upd_sent),
-      .vd_fwd(upd_vd_fwd),
-      .vd_reason(upd_vd_reason),
-      .vd_state(upd_vd_state),
-      .host_status(upd_host_status),
-      .host_hit(upd_host_hit),
-      .hit_state(upd_hit_state),
-      .hit_seen(upd_hit_seen),
-      .hit_rule(upd_hit_rule),
-      .hit_tmo(upd_hit_tmo),
-      .stats(upd_stats),
-      .desc_kind(upd_desc_kind),
-      .desc_gap(upd_desc_gap),
-      .xlate(upd_xlate),
-      .from_client(upd_from_client),
-      .delta(upd_delta),
-      .client_end(upd_client_end),
-      .client_maxwin(upd_client_maxwin),
-      .client_scale(upd_client_scale),
-      .client_mssc(upd_client_mssc),
-      .client_ws(upd_client_ws),
-      .px_stats(upd_px_stats),
-      .view_key_equal(view_key_equal),
-      .view_live(view_live)
+      .ahead_tmo_set   (wb_tmo_set),
+      .ahead_tmo_state (wb_tmo_state),
+      .ahead_tmo_ge1   (wb_tmo_ge1),
+      .ahead_tmo_ge2   (wb_tmo_ge2),
+      .ahead_keep      (wb_keep),
+      .ahead_estab     (wb_estab),
+      .ahead_sent      (wb_sent),
+      .wr_wen          (upd_wen),
+      .wr_base         (upd_base),
+      .wr_way          (upd_way),
+      .wr_scan_live    (upd_scan_live),
+      .wr_scan         (upd_scan),
+      .wr_new_key      (upd_new_key),
+      .wr_entry        (upd_entry),
+      .wr_updated      (upd_updated),
+      .wr_created      (upd_created),
+      .wr_host         (upd_host),
+      .wr_end          (upd_wr_end),
+      .wr_maxend       (upd_wr_maxend),
+      .wr_maxwin       (upd_wr_maxwin),
+      .wr_scale        (upd_wr_scale),
+      .wr_finend       (upd_wr_finend),
+      .wr_live_at      (upd_live_at),
+      .wr_flushed      (upd_flushed),
+      .wr_seen_fresh   (upd_seen_fresh),
+      .wr_tmo_set      (upd_tmo_set),
+      .wr_tmo_state    (upd_tmo_state),
+      .wr_tmo_ge1      (upd_tmo_ge1),
+      .wr_tmo_ge2      (upd_tmo_ge2),
+      .wr_keep         (upd_keep),
+      .wr_estab        (upd_estab),
+      .wr_sent         (upd_sent),
+      .vd_fwd          (upd_vd_fwd),
+      .vd_reason       (upd_vd_reason),
+      .vd_state        (upd_vd_state),
+      .host_status     (upd_host_status),
+      .host_hit        (upd_host_hit),
+      .hit_state       (upd_hit_state),
+      .hit_seen        (upd_hit_seen),
+      .hit_rule        (upd_hit_rule),
+      .hit_tmo         (upd_hit_tmo),
+      .stats           (upd_stats),
+      .desc_kind       (upd_desc_kind),
+      .desc_gap        (upd_desc_gap),
+      .xlate           (upd_xlate),
+      .from_client     (upd_from_client),
+      .delta           (upd_delta),
+      .client_end      (upd_client_end),
+      .client_maxwin   (upd_client_maxwin),
+      .client_scale    (upd_client_scale),
+      .client_mssc     (upd_client_mssc),
+      .client_ws       (upd_client_ws),
+      .px_stats        (upd_px_stats),
+      .view_key_equal  (view_key_equal),
+      .view_live       (view_live)
   );
 
   // Bucket RAMs, swept empty after reset, and the write-back stage

@@ -40,7 +40,7 @@ module ard_ftab_fwd #(
     input wire                        wb_new_key,
     input wire [                 1:0] wb_live_at,
     // Flush tests of the write-back entry against stages f2, f3 and f4
-    input wire [                 2:0] wb_flushed,
+    input wire [  `ARD_FT_BEHIND-2:0] wb_flushed,
     input wire [       `ARD_FE_W-1:0] wb_entry,
     input wire                        wb_updated,
     input wire                        wb_created,

@@ -172,17 +172,17 @@ module ard_ftab_precheck #(
   end
 
   // Take the write two ahead and precompute every check
-  reg  [IMG_W-1:0] images_f4_fwd;
-  wire [SLOTS-1:0] key_equal_f4_fix;
-  wire [SLOTS-1:0] live_f4_fix;
-  wire [SLOTS-1:0] live_ahead_f4_fix;
-  wire             two_ahead_wrote;
-  wire [      3:0] same_bucket_f4;
-  wire             two_ahead_scale;
-  wire             two_ahead_scanned;
-  reg  [ FE_W-1:0] cand_entry_f4_fix;
-  reg  [      2:0] scanned_bits;
-  reg  [      3:0] cand_table_f4;
+  reg  [   IMG_W-1:0] images_f4_fwd;
+  wire [   SLOTS-1:0] key_equal_f4_fix;
+  wire [   SLOTS-1:0] live_f4_fix;
+  wire [   SLOTS-1:0] live_ahead_f4_fix;
+  wire                two_ahead_wrote;
+  wire [         3:0] same_bucket_f4;
+  wire                two_ahead_scale;
+  wire                two_ahead_scanned;
+  reg  [    FE_W-1:0] cand_entry_f4_fix;
+  reg  [`ARD_GEN_W:0] scanned_bits;
+  reg  [         3:0] cand_table_f4;
 
   assign same_bucket_f4 = wb_wen & rel_f4[R_IDX2+:4];
 
@@ -224,7 +224,7 @@ module ard_ftab_precheck #(
   assign two_ahead_scanned = wb_scan && |(same_bucket_f4 & cand_table_f4);
 
   always @* begin
-    scanned_bits = 3'd0;
+    scanned_bits = {(`ARD_GEN_W + 1) {1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (cand_f4[slot]) begin
         scanned_bits = scanned_bits | {
@@ -239,7 +239,7 @@ module ard_ftab_precheck #(
     if (two_ahead_wrote) begin
       cand_entry_f4_fix = wb_entry;
     end else if (two_ahead_scanned) begin
-      cand_entry_f4_fix[`ARD_FE_GEN_LSB+:`ARD_GEN_W] = scanned_bits[2:1];
+      cand_entry_f4_fix[`ARD_FE_GEN_LSB+:`ARD_GEN_W] = scanned_bits[`ARD_GEN_W:1];
       cand_entry_f4_fix[`ARD_FE_FMARK_LSB] = scanned_bits[0];
     end
   end

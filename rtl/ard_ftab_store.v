@@ -29,7 +29,7 @@ module ard_ftab_store #(
     input wire [1:0] upd_wr_scale,
     input wire [1:0] upd_wr_finend,
     input wire [1:0] upd_live_at,
-    input wire [3:0] upd_flushed,
+    input wire [`ARD_FT_BEHIND-1:0] upd_flushed,
     input wire upd_seen_fresh,
     input wire upd_tmo_set,
     input wire [`ARD_ST_W-1:0] upd_tmo_state,
@@ -64,7 +64,7 @@ module ard_ftab_store #(
     output reg [1:0] wb_wr_scale,
     output reg [1:0] wb_wr_finend,
     output reg [1:0] wb_live_at,
-    output reg [3:0] wb_flushed,
+    output reg [`ARD_FT_BEHIND-1:0] wb_flushed,
     output reg wb_seen_fresh,
     output reg wb_tmo_set,
     output reg [`ARD_ST_W-1:0] wb_tmo_state,
@@ -115,11 +115,11 @@ module ard_ftab_store #(
   reg                  wb_scan_fmark;
   reg [`ARD_GEN_W-1:0] wb_scan_gen;
 
-  // Give the merge its own copies of the written way and entry, because their fan-out over
-  // every way of the image would otherwise slow the copies that the update loop reads. The
-  // merge takes the way as the ways set or cleared by the write, and the valid bits that the
-  // loop and the flag fixes read are merged from the same two registers, so that the select
-  // of the wide image lies on neither. A plain copy of the way would not do, because
+  // Give the merge its own register of the written entry, and the written way as the ways
+  // whose valid bit the write sets or clears, because their fan-out over every way of the
+  // image would otherwise slow the registers that the update loop reads. The valid bits that
+  // the loop and the flag fixes read are merged from the same two registers, so that the
+  // select of the wide image lies on neither. A plain copy of the way would not do, because
   // synthesis merges registers that take the same input.
   reg [      FE_W-1:0] merge_entry_reg;
   reg [     SLOTS-1:0] valid_set_reg;

@@ -51,8 +51,8 @@ module ard_ftab_upd #(
     input wire [`ARD_CANON_W-1:0] canon,
 
     // Flush stamps of the operations one to four behind, those now in stages f4 to f1
-    input wire [4*`ARD_RULE_W-1:0] behind_frule,
-    input wire [              3:0] behind_fmark,
+    input wire [`ARD_FT_BEHIND*`ARD_RULE_W-1:0] behind_frule,
+    input wire [            `ARD_FT_BEHIND-1:0] behind_fmark,
 
     // SYN proxy: the packet's cookie and its compares
     input wire        lone_syn_tcp,
@@ -175,7 +175,7 @@ module ard_ftab_upd #(
     output reg  [                 1:0] wr_scale,
     output reg  [                 1:0] wr_finend,
     output reg  [                 1:0] wr_live_at,
-    output reg  [                 3:0] wr_flushed,
+    output reg  [  `ARD_FT_BEHIND-1:0] wr_flushed,
     output wire                        wr_seen_fresh,
     output wire                        wr_tmo_set,
     output wire [       `ARD_ST_W-1:0] wr_tmo_state,
@@ -770,32 +770,32 @@ module ard_ftab_upd #(
   // it from the write-back registers in their own stage. Each source of its rule is compared
   // beforehand, so that those stages and the loop of the next operation start from a
   // register instead of a rule compare.
-  reg     [`ARD_RULE_W-1:0] behind_rule;
-  reg     [            3:0] next_rule_host;
-  reg     [            3:0] next_rule_own;
-  reg     [            3:0] next_rule_ahead;
-  reg     [            3:0] next_rule_cand;
-  reg     [            3:0] next_rule_equal;
-  reg                       new_fmark;
-  integer                   behind;
+  reg     [   `ARD_RULE_W-1:0] flush_rule;
+  reg     [`ARD_FT_BEHIND-1:0] behind_rule_host;
+  reg     [`ARD_FT_BEHIND-1:0] behind_rule_own;
+  reg     [`ARD_FT_BEHIND-1:0] behind_rule_ahead;
+  reg     [`ARD_FT_BEHIND-1:0] behind_rule_cand;
+  reg     [`ARD_FT_BEHIND-1:0] behind_rule_new;
+  reg                          new_fmark;
+  integer                      behind;
 
   always @* begin
-    for (behind = 0; behind < 4; behind = behind + 1) begin
-      behind_rule = behind_frule[behind*`ARD_RULE_W+:`ARD_RULE_W];
-      next_rule_host[behind] = host_rule_arg == behind_rule;
-      next_rule_own[behind] = rule == behind_rule;
-      next_rule_ahead[behind] = ahead_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == behind_rule;
-      next_rule_cand[behind] = cand_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == behind_rule;
+    for (behind = 0; behind < `ARD_FT_BEHIND; behind = behind + 1) begin
+      flush_rule = behind_frule[behind*`ARD_RULE_W+:`ARD_RULE_W];
+      behind_rule_host[behind] = host_rule_arg == flush_rule;
+      behind_rule_own[behind] = rule == flush_rule;
+      behind_rule_ahead[behind] = ahead_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == flush_rule;
+      behind_rule_cand[behind] = cand_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == flush_rule;
     end
 
     if (do_host) begin
-      next_rule_equal = next_rule_host;
+      behind_rule_new = behind_rule_host;
     end else if (do_new) begin
-      next_rule_equal = next_rule_own;
+      behind_rule_new = behind_rule_own;
     end else if (ahead_wrote) begin
-      next_rule_equal = next_rule_ahead;
+      behind_rule_new = behind_rule_ahead;
     end else begin
-      next_rule_equal = next_rule_cand;
+      behind_rule_new = behind_rule_cand;
     end
 
     if ((do_host && !host_keep) || do_new) begin
@@ -808,7 +808,7 @@ module ard_ftab_upd #(
       new_fmark = cand_entry[`ARD_FE_FMARK_LSB];
     end
 
-    wr_flushed = next_rule_equal & (behind_fmark ^ {4{new_fmark}});
+    wr_flushed = behind_rule_new & (behind_fmark ^ {`ARD_FT_BEHIND{new_fmark}});
   end
 
   assign wr_seen_fresh = fresh;

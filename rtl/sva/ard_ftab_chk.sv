@@ -77,12 +77,12 @@ module ard_ftab_chk #(
     input logic [          4*WAYS-1:0] wb_way,
     input logic                        wb_scan,
     input logic [       `ARD_FE_W-1:0] wb_entry,
-    input logic [                 3:0] wb_flushed,
+    input logic [  `ARD_FT_BEHIND-1:0] wb_flushed,
 
     // Flush stamps and valid bits of stages f2 to f4, f2 in the low bits
-    input logic [3*`ARD_RULE_W-1:0] stage_frule,
-    input logic [              2:0] stage_fmark,
-    input logic [              2:0] stage_valid,
+    input logic [(`ARD_FT_BEHIND-1)*`ARD_RULE_W-1:0] stage_frule,
+    input logic [                `ARD_FT_BEHIND-2:0] stage_fmark,
+    input logic [                `ARD_FT_BEHIND-2:0] stage_valid,
 
     // REMOVE statistic
     input logic [`ARD_STAT_INC_W-1:0] remove_inc
@@ -469,10 +469,10 @@ module ard_ftab_chk #(
   bit flushed_ok;
 
   always_comb begin
-    flushed_ok = !u_valid || wb_flushed[3] == (
+    flushed_ok = !u_valid || wb_flushed[`ARD_FT_BEHIND-1] == (
         wb_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == u_frule &&
         wb_entry[`ARD_FE_FMARK_LSB] != u_fmark);
-    for (int stage = 0; stage < 3; stage++) begin
+    for (int stage = 0; stage < `ARD_FT_BEHIND - 1; stage++) begin
       if (stage_valid[stage] && wb_flushed[stage] != (
               wb_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] ==
               stage_frule[stage*`ARD_RULE_W+:`ARD_RULE_W] &&
