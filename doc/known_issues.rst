@@ -293,12 +293,6 @@ Synthesis margins
    its own estimate is just met and leaves some fan-out trees to layout,
    which its reports time up to about 120 ps later.
 
-Update loop after the select
-   In ``rtl/ard_ftab_upd.v`` an exclusive-or and an and gate follow the
-   loop's select on the path into ``wb_flushed``, so the one-cycle loop
-   holds a little logic after its selection. The bound checker checks
-   the value, so only timing is at stake, and the unit meets its clock.
-
 Flush tests of the write-back entry
    The four registered flush tests of the write-back entry
    (``wb_flushed``) are checked for their values by ``a_flushed_behind``,

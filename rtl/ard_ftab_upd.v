@@ -767,16 +767,23 @@ module ard_ftab_upd #(
   end
 
   // Test the new entry for a flush against the stamps of each operation behind, which read
-  // it from the write-back registers in their own stage. Each source of its rule is compared
-  // beforehand, so that those stages and the loop of the next operation start from a
-  // register instead of a rule compare.
+  // it from the write-back registers in their own stage. Each source of its rule and mark is
+  // compared beforehand, so that those stages and the loop of the next operation start from a
+  // register instead of a rule compare, and the loop ends in the select of the tests.
   reg     [   `ARD_RULE_W-1:0] flush_rule;
   reg     [`ARD_FT_BEHIND-1:0] behind_rule_host;
   reg     [`ARD_FT_BEHIND-1:0] behind_rule_own;
   reg     [`ARD_FT_BEHIND-1:0] behind_rule_ahead;
   reg     [`ARD_FT_BEHIND-1:0] behind_rule_cand;
-  reg     [`ARD_FT_BEHIND-1:0] behind_rule_new;
-  reg                          new_fmark;
+  reg     [`ARD_FT_BEHIND-1:0] mark_differs_new;
+  reg     [`ARD_FT_BEHIND-1:0] mark_differs_ahead;
+  reg     [`ARD_FT_BEHIND-1:0] mark_differs_kept;
+  reg     [`ARD_FT_BEHIND-1:0] mark_differs_cand;
+  reg     [`ARD_FT_BEHIND-1:0] flushed_host_new;
+  reg     [`ARD_FT_BEHIND-1:0] flushed_host_kept;
+  reg     [`ARD_FT_BEHIND-1:0] flushed_own;
+  reg     [`ARD_FT_BEHIND-1:0] flushed_ahead;
+  reg     [`ARD_FT_BEHIND-1:0] flushed_cand;
   integer                      behind;
 
   always @* begin
@@ -788,27 +795,35 @@ module ard_ftab_upd #(
       behind_rule_cand[behind] = cand_entry[`ARD_FE_RULE_LSB+:`ARD_RULE_W] == flush_rule;
     end
 
-    if (do_host) begin
-      behind_rule_new = behind_rule_host;
+    // Compare the marks of a new, a written and a read entry
+    mark_differs_new   = behind_fmark ^ {`ARD_FT_BEHIND{fmark}};
+    mark_differs_ahead = behind_fmark ^ {`ARD_FT_BEHIND{ahead_entry[`ARD_FE_FMARK_LSB]}};
+    if (ahead_scanned) begin
+      mark_differs_cand = behind_fmark ^ {`ARD_FT_BEHIND{ahead_fmark}};
+    end else begin
+      mark_differs_cand = behind_fmark ^ {`ARD_FT_BEHIND{cand_entry[`ARD_FE_FMARK_LSB]}};
+    end
+    mark_differs_kept = ahead_wrote ? mark_differs_ahead : mark_differs_cand;
+
+    // Combine each rule source with its marks
+    flushed_host_new = behind_rule_host & mark_differs_new;
+    flushed_host_kept = behind_rule_host & mark_differs_kept;
+    flushed_own = behind_rule_own & mark_differs_new;
+    flushed_ahead = behind_rule_ahead & mark_differs_ahead;
+    flushed_cand = behind_rule_cand & mark_differs_cand;
+
+    // Select the tests of the written entry
+    if (do_host && (!host_keep || do_new)) begin
+      wr_flushed = flushed_host_new;
+    end else if (do_host) begin
+      wr_flushed = flushed_host_kept;
     end else if (do_new) begin
-      behind_rule_new = behind_rule_own;
+      wr_flushed = flushed_own;
     end else if (ahead_wrote) begin
-      behind_rule_new = behind_rule_ahead;
+      wr_flushed = flushed_ahead;
     end else begin
-      behind_rule_new = behind_rule_cand;
+      wr_flushed = flushed_cand;
     end
-
-    if ((do_host && !host_keep) || do_new) begin
-      new_fmark = fmark;
-    end else if (ahead_wrote) begin
-      new_fmark = ahead_entry[`ARD_FE_FMARK_LSB];
-    end else if (ahead_scanned) begin
-      new_fmark = ahead_fmark;
-    end else begin
-      new_fmark = cand_entry[`ARD_FE_FMARK_LSB];
-    end
-
-    wr_flushed = behind_rule_new & (behind_fmark ^ {`ARD_FT_BEHIND{new_fmark}});
   end
 
   assign wr_seen_fresh = fresh;
