@@ -302,13 +302,6 @@ Flush tests of the write-back entry
    a write of its entry, on both sides of a flush of its rule, and it
    fails with either of two such faults planted in copies.
 
-Check-stage ports
-   The flow table passes about 40 results of its check stage
-   (``ard_ftab_precheck``) through ``rtl/ard_ftab_fwd.v`` to
-   ``rtl/ard_ftab.v`` as separate ports, where one bus of the check
-   results would serve. It changes no function and waits for the next
-   change of the flow table.
-
 Mutant baselines
    A mutant row's baseline is the result of its test in the same
    ``make`` run, built as that run builds it (with coverage in CI), while

@@ -80,6 +80,8 @@ module ard_ftab #(
   localparam NT = `ARD_NUM_TIMEOUTS;
   localparam RULE_W = `ARD_RULE_W;
 
+  `include "ard_ftab_checks.vh"
+
 
   // Delay the hashed operation until its cookie arrives
   wire                       op_valid;
@@ -203,154 +205,160 @@ module ard_ftab #(
   );
 
   // Buckets read from the RAMs
-  wire [     IMG_W-1:0] ram_rd_data;
+  wire [         IMG_W-1:0] ram_rd_data;
 
 
 
   // Forward the writes in flight and precompute the update stage inputs
-  wire [     IMG_W-1:0] images_u;
-  wire [     SLOTS-1:0] key_equal_u;
-  wire [     SLOTS-1:0] live_u;
-  wire [     SLOTS-1:0] cand_u;
-  wire [      FE_W-1:0] cand_entry_u;
-  wire [`ARD_GEN_W-1:0] cand_gen_scanned_u;
-  wire                  ahead_fmark_u;
-  wire [   4*CNT_W-1:0] count_u;
-  wire [   4*CNT_W-1:0] count_up_u;
-  wire [   4*CNT_W-1:0] count_down_u;
-  wire [           1:0] check_1_u;
-  wire [           3:0] check_2_u;
-  wire [           1:0] check_3_u;
-  wire [           3:0] check_4_u;
-  wire [           3:0] win_grows_u;
-  wire [           1:0] end_grows_u;
-  wire [           3:0] maxend_grows_u;
-  wire [           1:0] fin_acked_u;
-  wire [           1:0] ack_is_s_end_u;
-  wire [           1:0] ack_is_r_end_u;
-  wire [      2*NT-1:0] live_reg_u;
-  wire [           1:0] live_tmo_u;
-  wire                  tmo_ge1_u;
-  wire                  tmo_ge2_u;
-  wire [      2*32-1:0] wins_u;
-  wire [      2*32-1:0] wins_min1_u;
-  wire [      2*32-1:0] end_limit_u;
-  wire [      2*32-1:0] ack_limit_u;
-  wire [          31:0] new_delta_u;
-  wire [           1:0] check_3_xs_u;
-  wire [           3:0] check_4_xs_u;
-  wire [           1:0] fin_acked_xs_u;
-  wire [           1:0] ack_is_r_end_xs_u;
-  wire [           3:0] maxend_grows_xs_u;
-  wire [      2*32-1:0] ack_limit_xs_u;
-  wire [           1:0] check_3_x1_u;
-  wire [           3:0] check_4_x1_u;
-  wire [           1:0] fin_acked_x1_u;
-  wire [           1:0] ack_is_r_end_x1_u;
-  wire [           3:0] maxend_grows_x1_u;
-  wire [      2*32-1:0] ack_limit_x1_u;
-  wire [           1:0] seq_c_end_u;
-  wire [           1:0] cookie_delta_u;
-  wire                  resend_due_u;
-  wire                  p2_ack_is_r_end_u;
-  wire [          31:0] new_delta_one_u;
-  wire                  p2_maxend_grows_u;
-  wire [           1:0] live_ahead_host_u;
-  wire                  resend_zero_u;
-  wire                  resend_one_u;
-  wire [           1:0] live_host_u;
+  wire [         IMG_W-1:0] images_u;
+  wire [         SLOTS-1:0] key_equal_u;
+  wire [         SLOTS-1:0] live_u;
+  wire [         SLOTS-1:0] cand_u;
+  wire [          FE_W-1:0] cand_entry_u;
+  wire [    `ARD_GEN_W-1:0] cand_gen_scanned_u;
+  wire                      ahead_fmark_u;
+  wire [       4*CNT_W-1:0] count_u;
+  wire [       4*CNT_W-1:0] count_up_u;
+  wire [       4*CNT_W-1:0] count_down_u;
+  wire [               1:0] check_1_u;
+  wire [               3:0] check_2_u;
+  wire [               1:0] check_3_u;
+  wire [               3:0] check_4_u;
+  wire [               3:0] win_grows_u;
+  wire [               1:0] end_grows_u;
+  wire [               3:0] maxend_grows_u;
+  wire [               1:0] fin_acked_u;
+  wire [               1:0] ack_is_s_end_u;
+  wire [               1:0] ack_is_r_end_u;
+  wire [          2*NT-1:0] live_reg_u;
+  wire [               1:0] live_tmo_u;
+  wire                      tmo_ge1_u;
+  wire                      tmo_ge2_u;
+  wire [          2*32-1:0] wins_u;
+  wire [          2*32-1:0] wins_min1_u;
+  wire [          2*32-1:0] end_limit_u;
+  wire [          2*32-1:0] ack_limit_u;
+  wire [              31:0] new_delta_u;
+  wire [               1:0] check_3_xs_u;
+  wire [               3:0] check_4_xs_u;
+  wire [               1:0] fin_acked_xs_u;
+  wire [               1:0] ack_is_r_end_xs_u;
+  wire [               3:0] maxend_grows_xs_u;
+  wire [          2*32-1:0] ack_limit_xs_u;
+  wire [               1:0] check_3_x1_u;
+  wire [               3:0] check_4_x1_u;
+  wire [               1:0] fin_acked_x1_u;
+  wire [               1:0] ack_is_r_end_x1_u;
+  wire [               3:0] maxend_grows_x1_u;
+  wire [          2*32-1:0] ack_limit_x1_u;
+  wire [               1:0] seq_c_end_u;
+  wire [               1:0] cookie_delta_u;
+  wire                      resend_due_u;
+  wire                      p2_ack_is_r_end_u;
+  wire [              31:0] new_delta_one_u;
+  wire                      p2_maxend_grows_u;
+  wire [               1:0] live_ahead_host_u;
+  wire                      resend_zero_u;
+  wire                      resend_one_u;
+  wire [               1:0] live_host_u;
+
+  wire [CHECK_FIELDS_W-1:0] check_u;
 
   ard_ftab_fwd #(
       .WAYS      (WAYS),
       .CNT_W     (CNT_W),
       .CONTEXT_W (CTX_W),
-      .RELATION_W(REL_W)
+      .RELATION_W(REL_W),
+      .CHECK_W   (CHECK_FIELDS_W)
   ) u_fwd (
-      .aclk              (aclk),
-      .ram_rd_data       (ram_rd_data),
-      .ctx_f1            (ctx_f1),
-      .ctx_f2            (ctx_f2),
-      .ctx_f3            (ctx_f3),
-      .ctx_f4            (ctx_f4),
-      .ctx_u             (ctx_u),
-      .rel_f1            (rel_f1),
-      .rel_f2            (rel_f2),
-      .rel_f3            (rel_f3),
-      .rel_f4            (rel_f4),
-      .rel_u             (rel_u),
-      .canon_f2          (canon_f2),
-      .timeouts_next     (timeouts),
-      .px_resend         (px_resend),
-      .wb_wen            (wb_wen),
-      .wb_image          (wb_image),
-      .wb_valid          (wb_loop_valid),
-      .wb_way            (wb_way),
-      .wb_scan           (wb_scan),
-      .wb_new_key        (wb_new_key),
-      .wb_live_at        (wb_live_at),
-      .wb_flushed        (wb_flushed[`ARD_FT_BEHIND-2:0]),
-      .wb_entry          (wb_entry),
-      .wb_updated        (wb_updated),
-      .wb_created        (wb_created),
-      .wb_host           (wb_host),
-      .wb_wr_scale       (wb_wr_scale),
-      .wb_keep           (wb_keep),
-      .wb_estab          (wb_estab),
-      .wb_sent           (wb_sent),
-      .wb2_wen           (wb2_wen),
-      .wb2_image         (wb2_image),
-      .images_u          (images_u),
-      .key_equal_u       (key_equal_u),
-      .live_u            (live_u),
-      .cand_u            (cand_u),
-      .cand_entry_u      (cand_entry_u),
-      .cand_gen_scanned_u(cand_gen_scanned_u),
-      .ahead_fmark_u     (ahead_fmark_u),
-      .count_u           (count_u),
-      .count_up_u        (count_up_u),
-      .count_down_u      (count_down_u),
-      .check_1_u         (check_1_u),
-      .check_2_u         (check_2_u),
-      .check_3_u         (check_3_u),
-      .check_4_u         (check_4_u),
-      .win_grows_u       (win_grows_u),
-      .end_grows_u       (end_grows_u),
-      .maxend_grows_u    (maxend_grows_u),
-      .fin_acked_u       (fin_acked_u),
-      .ack_is_s_end_u    (ack_is_s_end_u),
-      .ack_is_r_end_u    (ack_is_r_end_u),
-      .live_reg_u        (live_reg_u),
-      .live_tmo_u        (live_tmo_u),
-      .tmo_ge1_u         (tmo_ge1_u),
-      .tmo_ge2_u         (tmo_ge2_u),
-      .wins_u            (wins_u),
-      .wins_min1_u       (wins_min1_u),
-      .end_limit_u       (end_limit_u),
-      .ack_limit_u       (ack_limit_u),
-      .new_delta_u       (new_delta_u),
-      .new_delta_one_u   (new_delta_one_u),
-      .check_3_xs_u      (check_3_xs_u),
-      .check_4_xs_u      (check_4_xs_u),
-      .fin_acked_xs_u    (fin_acked_xs_u),
-      .ack_is_r_end_xs_u (ack_is_r_end_xs_u),
-      .maxend_grows_xs_u (maxend_grows_xs_u),
-      .ack_limit_xs_u    (ack_limit_xs_u),
-      .check_3_x1_u      (check_3_x1_u),
-      .check_4_x1_u      (check_4_x1_u),
-      .fin_acked_x1_u    (fin_acked_x1_u),
-      .ack_is_r_end_x1_u (ack_is_r_end_x1_u),
-      .maxend_grows_x1_u (maxend_grows_x1_u),
-      .ack_limit_x1_u    (ack_limit_x1_u),
-      .seq_c_end_u       (seq_c_end_u),
-      .cookie_delta_u    (cookie_delta_u),
-      .resend_due_u      (resend_due_u),
-      .resend_zero_u     (resend_zero_u),
-      .resend_one_u      (resend_one_u),
-      .live_host_u       (live_host_u),
-      .p2_ack_is_r_end_u (p2_ack_is_r_end_u),
-      .p2_maxend_grows_u (p2_maxend_grows_u),
-      .live_ahead_host_u (live_ahead_host_u)
+      .aclk         (aclk),
+      .ram_rd_data  (ram_rd_data),
+      .ctx_f1       (ctx_f1),
+      .ctx_f2       (ctx_f2),
+      .ctx_f3       (ctx_f3),
+      .ctx_f4       (ctx_f4),
+      .ctx_u        (ctx_u),
+      .rel_f1       (rel_f1),
+      .rel_f2       (rel_f2),
+      .rel_f3       (rel_f3),
+      .rel_f4       (rel_f4),
+      .rel_u        (rel_u),
+      .canon_f2     (canon_f2),
+      .timeouts_next(timeouts),
+      .px_resend    (px_resend),
+      .wb_wen       (wb_wen),
+      .wb_image     (wb_image),
+      .wb_valid     (wb_loop_valid),
+      .wb_way       (wb_way),
+      .wb_scan      (wb_scan),
+      .wb_new_key   (wb_new_key),
+      .wb_live_at   (wb_live_at),
+      .wb_flushed   (wb_flushed[`ARD_FT_BEHIND-2:0]),
+      .wb_entry     (wb_entry),
+      .wb_updated   (wb_updated),
+      .wb_created   (wb_created),
+      .wb_host      (wb_host),
+      .wb_wr_scale  (wb_wr_scale),
+      .wb_keep      (wb_keep),
+      .wb_estab     (wb_estab),
+      .wb_sent      (wb_sent),
+      .wb2_wen      (wb2_wen),
+      .wb2_image    (wb2_image),
+      .check_u      (check_u)
   );
+
+  // Unpack the check results
+  assign images_u = check_u[K_IMAGES+:4*WAYS*`ARD_FE_W];
+  assign key_equal_u = check_u[K_KEY_EQUAL+:4*WAYS];
+  assign live_u = check_u[K_LIVE+:4*WAYS];
+  assign cand_u = check_u[K_CAND+:4*WAYS];
+  assign cand_entry_u = check_u[K_CAND_ENTRY+:`ARD_FE_W];
+  assign cand_gen_scanned_u = check_u[K_CAND_GEN_SCANNED+:`ARD_GEN_W];
+  assign ahead_fmark_u = check_u[K_AHEAD_FMARK];
+  assign count_u = check_u[K_COUNT+:4*CNT_W];
+  assign count_up_u = check_u[K_COUNT_UP+:4*CNT_W];
+  assign count_down_u = check_u[K_COUNT_DOWN+:4*CNT_W];
+  assign check_1_u = check_u[K_CHECK_1+:2];
+  assign check_2_u = check_u[K_CHECK_2+:4];
+  assign check_3_u = check_u[K_CHECK_3+:2];
+  assign check_4_u = check_u[K_CHECK_4+:4];
+  assign win_grows_u = check_u[K_WIN_GROWS+:4];
+  assign end_grows_u = check_u[K_END_GROWS+:2];
+  assign maxend_grows_u = check_u[K_MAXEND_GROWS+:4];
+  assign fin_acked_u = check_u[K_FIN_ACKED+:2];
+  assign ack_is_s_end_u = check_u[K_ACK_IS_S_END+:2];
+  assign ack_is_r_end_u = check_u[K_ACK_IS_R_END+:2];
+  assign live_reg_u = check_u[K_LIVE_REG+:2*`ARD_NUM_TIMEOUTS];
+  assign live_tmo_u = check_u[K_LIVE_TMO+:2];
+  assign tmo_ge1_u = check_u[K_TMO_GE1];
+  assign tmo_ge2_u = check_u[K_TMO_GE2];
+  assign wins_u = check_u[K_WINS+:2*32];
+  assign wins_min1_u = check_u[K_WINS_MIN1+:2*32];
+  assign end_limit_u = check_u[K_END_LIMIT+:2*32];
+  assign ack_limit_u = check_u[K_ACK_LIMIT+:2*32];
+  assign new_delta_u = check_u[K_NEW_DELTA+:32];
+  assign new_delta_one_u = check_u[K_NEW_DELTA_ONE+:32];
+  assign check_3_xs_u = check_u[K_CHECK_3_XS+:2];
+  assign check_4_xs_u = check_u[K_CHECK_4_XS+:4];
+  assign fin_acked_xs_u = check_u[K_FIN_ACKED_XS+:2];
+  assign ack_is_r_end_xs_u = check_u[K_ACK_IS_R_END_XS+:2];
+  assign maxend_grows_xs_u = check_u[K_MAXEND_GROWS_XS+:4];
+  assign ack_limit_xs_u = check_u[K_ACK_LIMIT_XS+:2*32];
+  assign check_3_x1_u = check_u[K_CHECK_3_X1+:2];
+  assign check_4_x1_u = check_u[K_CHECK_4_X1+:4];
+  assign fin_acked_x1_u = check_u[K_FIN_ACKED_X1+:2];
+  assign ack_is_r_end_x1_u = check_u[K_ACK_IS_R_END_X1+:2];
+  assign maxend_grows_x1_u = check_u[K_MAXEND_GROWS_X1+:4];
+  assign ack_limit_x1_u = check_u[K_ACK_LIMIT_X1+:2*32];
+  assign seq_c_end_u = check_u[K_SEQ_C_END+:2];
+  assign cookie_delta_u = check_u[K_COOKIE_DELTA+:2];
+  assign resend_due_u = check_u[K_RESEND_DUE];
+  assign resend_zero_u = check_u[K_RESEND_ZERO];
+  assign resend_one_u = check_u[K_RESEND_ONE];
+  assign live_host_u = check_u[K_LIVE_HOST+:2];
+  assign p2_ack_is_r_end_u = check_u[K_P2_ACK_IS_R_END];
+  assign p2_maxend_grows_u = check_u[K_P2_MAXEND_GROWS];
+  assign live_ahead_host_u = check_u[K_LIVE_AHEAD_HOST+:2];
 
 
   // Update loop. The write one ahead comes straight from the write-back registers, and every

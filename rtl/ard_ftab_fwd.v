@@ -6,7 +6,8 @@ module ard_ftab_fwd #(
     parameter WAYS       = `ARD_FT_WAYS,
     parameter CNT_W      = 4,
     parameter CONTEXT_W  = 375,
-    parameter RELATION_W = 34
+    parameter RELATION_W = 34,
+    parameter CHECK_W    = 24613
 ) (
     input wire aclk,
 
@@ -52,63 +53,8 @@ module ard_ftab_fwd #(
     input wire [                 3:0] wb2_wen,
     input wire [4*WAYS*`ARD_FE_W-1:0] wb2_image,
 
-    // Update stage inputs
-    output wire [   4*WAYS*`ARD_FE_W-1:0] images_u,
-    output wire [             4*WAYS-1:0] key_equal_u,
-    output wire [             4*WAYS-1:0] live_u,
-    output wire [             4*WAYS-1:0] cand_u,
-    output wire [          `ARD_FE_W-1:0] cand_entry_u,
-    output wire [         `ARD_GEN_W-1:0] cand_gen_scanned_u,
-    output wire                           ahead_fmark_u,
-    output wire [            4*CNT_W-1:0] count_u,
-    output wire [            4*CNT_W-1:0] count_up_u,
-    output wire [            4*CNT_W-1:0] count_down_u,
-    output wire [                    1:0] check_1_u,
-    output wire [                    3:0] check_2_u,
-    output wire [                    1:0] check_3_u,
-    output wire [                    3:0] check_4_u,
-    output wire [                    3:0] win_grows_u,
-    output wire [                    1:0] end_grows_u,
-    output wire [                    3:0] maxend_grows_u,
-    output wire [                    1:0] fin_acked_u,
-    output wire [                    1:0] ack_is_s_end_u,
-    output wire [                    1:0] ack_is_r_end_u,
-    output wire [2*`ARD_NUM_TIMEOUTS-1:0] live_reg_u,
-    output wire [                    1:0] live_tmo_u,
-    output wire                           tmo_ge1_u,
-    output wire                           tmo_ge2_u,
-    output wire [               2*32-1:0] wins_u,
-    output wire [               2*32-1:0] wins_min1_u,
-    output wire [               2*32-1:0] end_limit_u,
-    output wire [               2*32-1:0] ack_limit_u,
-
-    // SYN proxy: delta of a P8, the translated checks and the compares of P5
-    output wire [    31:0] new_delta_u,
-    output wire [    31:0] new_delta_one_u,
-    output wire [     1:0] check_3_xs_u,
-    output wire [     3:0] check_4_xs_u,
-    output wire [     1:0] fin_acked_xs_u,
-    output wire [     1:0] ack_is_r_end_xs_u,
-    output wire [     3:0] maxend_grows_xs_u,
-    output wire [2*32-1:0] ack_limit_xs_u,
-    output wire [     1:0] check_3_x1_u,
-    output wire [     3:0] check_4_x1_u,
-    output wire [     1:0] fin_acked_x1_u,
-    output wire [     1:0] ack_is_r_end_x1_u,
-    output wire [     3:0] maxend_grows_x1_u,
-    output wire [2*32-1:0] ack_limit_x1_u,
-    output wire [     1:0] seq_c_end_u,
-    output wire [     1:0] cookie_delta_u,
-    output wire            resend_due_u,
-    output wire            resend_zero_u,
-    output wire            resend_one_u,
-    output wire [     1:0] live_host_u,
-
-    // Checks against the record that a P2 one ahead writes, and the liveness under the
-    // timeout that a host insert one ahead gives a kept entry
-    output wire       p2_ack_is_r_end_u,
-    output wire       p2_maxend_grows_u,
-    output wire [1:0] live_ahead_host_u
+    // Check results for the update stage
+    output wire [CHECK_W-1:0] check_u
 );
 
   `include "ard_ftab_fields.vh"
@@ -431,7 +377,8 @@ module ard_ftab_fwd #(
       .WAYS      (WAYS),
       .CNT_W     (CNT_W),
       .CONTEXT_W (CONTEXT_W),
-      .RELATION_W(RELATION_W)
+      .RELATION_W(RELATION_W),
+      .CHECK_W   (CHECK_W)
   ) u_precheck (
       .aclk                  (aclk),
       .ctx_f3                (ctx_f3),
@@ -470,56 +417,6 @@ module ard_ftab_fwd #(
       .wb_keep               (wb_keep),
       .wb_estab              (wb_estab),
       .wb_sent               (wb_sent),
-      .images_u              (images_u),
-      .key_equal_u           (key_equal_u),
-      .live_u                (live_u),
-      .cand_u                (cand_u),
-      .cand_entry_u          (cand_entry_u),
-      .cand_gen_scanned_u    (cand_gen_scanned_u),
-      .ahead_fmark_u         (ahead_fmark_u),
-      .count_u               (count_u),
-      .count_up_u            (count_up_u),
-      .count_down_u          (count_down_u),
-      .check_1_u             (check_1_u),
-      .check_2_u             (check_2_u),
-      .check_3_u             (check_3_u),
-      .check_4_u             (check_4_u),
-      .win_grows_u           (win_grows_u),
-      .end_grows_u           (end_grows_u),
-      .maxend_grows_u        (maxend_grows_u),
-      .fin_acked_u           (fin_acked_u),
-      .ack_is_s_end_u        (ack_is_s_end_u),
-      .ack_is_r_end_u        (ack_is_r_end_u),
-      .live_reg_u            (live_reg_u),
-      .live_tmo_u            (live_tmo_u),
-      .tmo_ge1_u             (tmo_ge1_u),
-      .tmo_ge2_u             (tmo_ge2_u),
-      .wins_u                (wins_u),
-      .wins_min1_u           (wins_min1_u),
-      .end_limit_u           (end_limit_u),
-      .ack_limit_u           (ack_limit_u),
-      .new_delta_u           (new_delta_u),
-      .new_delta_one_u       (new_delta_one_u),
-      .check_3_xs_u          (check_3_xs_u),
-      .check_4_xs_u          (check_4_xs_u),
-      .fin_acked_xs_u        (fin_acked_xs_u),
-      .ack_is_r_end_xs_u     (ack_is_r_end_xs_u),
-      .maxend_grows_xs_u     (maxend_grows_xs_u),
-      .ack_limit_xs_u        (ack_limit_xs_u),
-      .check_3_x1_u          (check_3_x1_u),
-      .check_4_x1_u          (check_4_x1_u),
-      .fin_acked_x1_u        (fin_acked_x1_u),
-      .ack_is_r_end_x1_u     (ack_is_r_end_x1_u),
-      .maxend_grows_x1_u     (maxend_grows_x1_u),
-      .ack_limit_x1_u        (ack_limit_x1_u),
-      .seq_c_end_u           (seq_c_end_u),
-      .cookie_delta_u        (cookie_delta_u),
-      .resend_due_u          (resend_due_u),
-      .resend_zero_u         (resend_zero_u),
-      .resend_one_u          (resend_one_u),
-      .live_host_u           (live_host_u),
-      .p2_ack_is_r_end_u     (p2_ack_is_r_end_u),
-      .p2_maxend_grows_u     (p2_maxend_grows_u),
-      .live_ahead_host_u     (live_ahead_host_u)
+      .check_u               (check_u)
   );
 endmodule

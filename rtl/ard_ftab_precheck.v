@@ -6,7 +6,8 @@ module ard_ftab_precheck #(
     parameter WAYS       = `ARD_FT_WAYS,
     parameter CNT_W      = 4,
     parameter CONTEXT_W  = 375,
-    parameter RELATION_W = 34
+    parameter RELATION_W = 34,
+    parameter CHECK_W    = 24613
 ) (
     input wire aclk,
 
@@ -54,67 +55,13 @@ module ard_ftab_precheck #(
     input wire                        wb_estab,
     input wire                        wb_sent,
 
-    // Update stage inputs
-    output reg [   4*WAYS*`ARD_FE_W-1:0] images_u,
-    output reg [             4*WAYS-1:0] key_equal_u,
-    output reg [             4*WAYS-1:0] live_u,
-    output reg [             4*WAYS-1:0] cand_u,
-    output reg [          `ARD_FE_W-1:0] cand_entry_u,
-    output reg [         `ARD_GEN_W-1:0] cand_gen_scanned_u,
-    output reg                           ahead_fmark_u,
-    output reg [            4*CNT_W-1:0] count_u,
-    output reg [            4*CNT_W-1:0] count_up_u,
-    output reg [            4*CNT_W-1:0] count_down_u,
-    output reg [                    1:0] check_1_u,
-    output reg [                    3:0] check_2_u,
-    output reg [                    1:0] check_3_u,
-    output reg [                    3:0] check_4_u,
-    output reg [                    3:0] win_grows_u,
-    output reg [                    1:0] end_grows_u,
-    output reg [                    3:0] maxend_grows_u,
-    output reg [                    1:0] fin_acked_u,
-    output reg [                    1:0] ack_is_s_end_u,
-    output reg [                    1:0] ack_is_r_end_u,
-    output reg [2*`ARD_NUM_TIMEOUTS-1:0] live_reg_u,
-    output reg [                    1:0] live_tmo_u,
-    output reg                           tmo_ge1_u,
-    output reg                           tmo_ge2_u,
-    output reg [               2*32-1:0] wins_u,
-    output reg [               2*32-1:0] wins_min1_u,
-    output reg [               2*32-1:0] end_limit_u,
-    output reg [               2*32-1:0] ack_limit_u,
-
-    // SYN proxy: delta of a P8, the translated checks and the compares of P5
-    output reg [    31:0] new_delta_u,
-    output reg [    31:0] new_delta_one_u,
-    output reg [     1:0] check_3_xs_u,
-    output reg [     3:0] check_4_xs_u,
-    output reg [     1:0] fin_acked_xs_u,
-    output reg [     1:0] ack_is_r_end_xs_u,
-    output reg [     3:0] maxend_grows_xs_u,
-    output reg [2*32-1:0] ack_limit_xs_u,
-    output reg [     1:0] check_3_x1_u,
-    output reg [     3:0] check_4_x1_u,
-    output reg [     1:0] fin_acked_x1_u,
-    output reg [     1:0] ack_is_r_end_x1_u,
-    output reg [     3:0] maxend_grows_x1_u,
-    output reg [2*32-1:0] ack_limit_x1_u,
-    output reg [     1:0] seq_c_end_u,
-    output reg [     1:0] cookie_delta_u,
-    output reg            resend_due_u,
-    output reg            resend_zero_u,
-    output reg            resend_one_u,
-    output reg [     1:0] live_host_u,
-
-    // Checks against the record that a P2 one ahead writes, and the liveness under the
-    // timeout that a host insert one ahead gives a kept entry
-    output reg       p2_ack_is_r_end_u,
-    output reg       p2_maxend_grows_u,
-    output reg [1:0] live_ahead_host_u
+    // Results for the update stage
+    output wire [CHECK_W-1:0] check_u
 );
 
   `include "ard_ftab_fields.vh"
   `include "ard_adders.vh"
+  `include "ard_ftab_checks.vh"
 
   localparam FE_W = `ARD_FE_W;
   localparam BK_W = WAYS * FE_W;
@@ -122,8 +69,119 @@ module ard_ftab_precheck #(
   localparam SLOTS = 4 * WAYS;
   localparam NT = `ARD_NUM_TIMEOUTS;
 
-  integer table_index;
-  integer slot;
+  integer                           table_index;
+  integer                           slot;
+
+  // Results for the update stage
+  reg     [   4*WAYS*`ARD_FE_W-1:0] images_u;
+  reg     [             4*WAYS-1:0] key_equal_u;
+  reg     [             4*WAYS-1:0] live_u;
+  reg     [             4*WAYS-1:0] cand_u;
+  reg     [          `ARD_FE_W-1:0] cand_entry_u;
+  reg     [         `ARD_GEN_W-1:0] cand_gen_scanned_u;
+  reg                               ahead_fmark_u;
+  reg     [            4*CNT_W-1:0] count_u;
+  reg     [            4*CNT_W-1:0] count_up_u;
+  reg     [            4*CNT_W-1:0] count_down_u;
+  reg     [                    1:0] check_1_u;
+  reg     [                    3:0] check_2_u;
+  reg     [                    1:0] check_3_u;
+  reg     [                    3:0] check_4_u;
+  reg     [                    3:0] win_grows_u;
+  reg     [                    1:0] end_grows_u;
+  reg     [                    3:0] maxend_grows_u;
+  reg     [                    1:0] fin_acked_u;
+  reg     [                    1:0] ack_is_s_end_u;
+  reg     [                    1:0] ack_is_r_end_u;
+  reg     [2*`ARD_NUM_TIMEOUTS-1:0] live_reg_u;
+  reg     [                    1:0] live_tmo_u;
+  reg                               tmo_ge1_u;
+  reg                               tmo_ge2_u;
+  reg     [               2*32-1:0] wins_u;
+  reg     [               2*32-1:0] wins_min1_u;
+  reg     [               2*32-1:0] end_limit_u;
+  reg     [               2*32-1:0] ack_limit_u;
+
+  // SYN proxy: delta of a P8, the translated checks and the compares of P5
+  reg     [                   31:0] new_delta_u;
+  reg     [                   31:0] new_delta_one_u;
+  reg     [                    1:0] check_3_xs_u;
+  reg     [                    3:0] check_4_xs_u;
+  reg     [                    1:0] fin_acked_xs_u;
+  reg     [                    1:0] ack_is_r_end_xs_u;
+  reg     [                    3:0] maxend_grows_xs_u;
+  reg     [               2*32-1:0] ack_limit_xs_u;
+  reg     [                    1:0] check_3_x1_u;
+  reg     [                    3:0] check_4_x1_u;
+  reg     [                    1:0] fin_acked_x1_u;
+  reg     [                    1:0] ack_is_r_end_x1_u;
+  reg     [                    3:0] maxend_grows_x1_u;
+  reg     [               2*32-1:0] ack_limit_x1_u;
+  reg     [                    1:0] seq_c_end_u;
+  reg     [                    1:0] cookie_delta_u;
+  reg                               resend_due_u;
+  reg                               resend_zero_u;
+  reg                               resend_one_u;
+  reg     [                    1:0] live_host_u;
+
+  // Checks against the record that a P2 one ahead writes, and the liveness under the
+  // timeout that a host insert one ahead gives a kept entry
+  reg                               p2_ack_is_r_end_u;
+  reg                               p2_maxend_grows_u;
+  reg     [                    1:0] live_ahead_host_u;
+
+  // Pack the results
+  assign check_u[K_IMAGES+:4*WAYS*`ARD_FE_W] = images_u;
+  assign check_u[K_KEY_EQUAL+:4*WAYS] = key_equal_u;
+  assign check_u[K_LIVE+:4*WAYS] = live_u;
+  assign check_u[K_CAND+:4*WAYS] = cand_u;
+  assign check_u[K_CAND_ENTRY+:`ARD_FE_W] = cand_entry_u;
+  assign check_u[K_CAND_GEN_SCANNED+:`ARD_GEN_W] = cand_gen_scanned_u;
+  assign check_u[K_AHEAD_FMARK] = ahead_fmark_u;
+  assign check_u[K_COUNT+:4*CNT_W] = count_u;
+  assign check_u[K_COUNT_UP+:4*CNT_W] = count_up_u;
+  assign check_u[K_COUNT_DOWN+:4*CNT_W] = count_down_u;
+  assign check_u[K_CHECK_1+:2] = check_1_u;
+  assign check_u[K_CHECK_2+:4] = check_2_u;
+  assign check_u[K_CHECK_3+:2] = check_3_u;
+  assign check_u[K_CHECK_4+:4] = check_4_u;
+  assign check_u[K_WIN_GROWS+:4] = win_grows_u;
+  assign check_u[K_END_GROWS+:2] = end_grows_u;
+  assign check_u[K_MAXEND_GROWS+:4] = maxend_grows_u;
+  assign check_u[K_FIN_ACKED+:2] = fin_acked_u;
+  assign check_u[K_ACK_IS_S_END+:2] = ack_is_s_end_u;
+  assign check_u[K_ACK_IS_R_END+:2] = ack_is_r_end_u;
+  assign check_u[K_LIVE_REG+:2*`ARD_NUM_TIMEOUTS] = live_reg_u;
+  assign check_u[K_LIVE_TMO+:2] = live_tmo_u;
+  assign check_u[K_TMO_GE1] = tmo_ge1_u;
+  assign check_u[K_TMO_GE2] = tmo_ge2_u;
+  assign check_u[K_WINS+:2*32] = wins_u;
+  assign check_u[K_WINS_MIN1+:2*32] = wins_min1_u;
+  assign check_u[K_END_LIMIT+:2*32] = end_limit_u;
+  assign check_u[K_ACK_LIMIT+:2*32] = ack_limit_u;
+  assign check_u[K_NEW_DELTA+:32] = new_delta_u;
+  assign check_u[K_NEW_DELTA_ONE+:32] = new_delta_one_u;
+  assign check_u[K_CHECK_3_XS+:2] = check_3_xs_u;
+  assign check_u[K_CHECK_4_XS+:4] = check_4_xs_u;
+  assign check_u[K_FIN_ACKED_XS+:2] = fin_acked_xs_u;
+  assign check_u[K_ACK_IS_R_END_XS+:2] = ack_is_r_end_xs_u;
+  assign check_u[K_MAXEND_GROWS_XS+:4] = maxend_grows_xs_u;
+  assign check_u[K_ACK_LIMIT_XS+:2*32] = ack_limit_xs_u;
+  assign check_u[K_CHECK_3_X1+:2] = check_3_x1_u;
+  assign check_u[K_CHECK_4_X1+:4] = check_4_x1_u;
+  assign check_u[K_FIN_ACKED_X1+:2] = fin_acked_x1_u;
+  assign check_u[K_ACK_IS_R_END_X1+:2] = ack_is_r_end_x1_u;
+  assign check_u[K_MAXEND_GROWS_X1+:4] = maxend_grows_x1_u;
+  assign check_u[K_ACK_LIMIT_X1+:2*32] = ack_limit_x1_u;
+  assign check_u[K_SEQ_C_END+:2] = seq_c_end_u;
+  assign check_u[K_COOKIE_DELTA+:2] = cookie_delta_u;
+  assign check_u[K_RESEND_DUE] = resend_due_u;
+  assign check_u[K_RESEND_ZERO] = resend_zero_u;
+  assign check_u[K_RESEND_ONE] = resend_one_u;
+  assign check_u[K_LIVE_HOST+:2] = live_host_u;
+  assign check_u[K_P2_ACK_IS_R_END] = p2_ack_is_r_end_u;
+  assign check_u[K_P2_MAXEND_GROWS] = p2_maxend_grows_u;
+  assign check_u[K_LIVE_AHEAD_HOST+:2] = live_ahead_host_u;
 
   // Order the records read as {other side, own side} a stage early, so that the side does
   // not steer the operands of the window checks
