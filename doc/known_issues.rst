@@ -205,9 +205,13 @@ revision the hook marked the drivers of 372 unread output bits, and
 are the 1,136 bits of ``tbl_wdata`` above the 16 that ``u_rfc`` reads and
 the bits of the operation bus that each unit leaves. A marked net gets no
 buffers, so hold repair cannot pad a path that runs through it alone.
-Giving ``u_rfc`` and ``u_label`` only the ``tbl_wdata`` bits that they
-read would remove 1,148 of those pins, but that change has not run its
-top-level tests and is not in this revision.
+Since that layout, ``u_rfc`` and ``u_label`` take only the ``tbl_wdata``
+bits that they read, which removes 1,148 of those input pins and leaves
+bits 1,140 to 1,151 of the control unit's ``tbl_wdata`` output unread.
+That change and the flow-table clean-ups that came with it (the check
+stage's results on one bus, the flush tests of the update loop formed
+ahead of its select) have not been laid out, so the layout figures of
+this section are those of the revision before them.
 
 ``make pnr-report`` checks every connection of the routed netlist with
 the synthesis tool's own commands, and ``make pnr-netlist-check`` runs

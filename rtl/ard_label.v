@@ -17,17 +17,14 @@ module ard_label #(
     input wire [`ARD_OPB_W-1:0] op_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  wire                       tbl_req,
-    input  wire                       tbl_we,
-    input  wire                       tbl_bank,
-    input  wire [     `ARD_TBL_W-1:0] tbl_id,
-    input  wire [`ARD_TBL_ADDR_W-1:0] tbl_addr,
-    // The port is wider than the widest node
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`ARD_TBL_DATA_W-1:0] tbl_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire                       tbl_ack,
-    output wire [`ARD_TBL_DATA_W-1:0] tbl_rdata,
+    input  wire                            tbl_req,
+    input  wire                            tbl_we,
+    input  wire                            tbl_bank,
+    input  wire [          `ARD_TBL_W-1:0] tbl_id,
+    input  wire [     `ARD_TBL_ADDR_W-1:0] tbl_addr,
+    input  wire [`ARD_LBL_LEAF_NODE_W-1:0] tbl_wdata,
+    output wire                            tbl_ack,
+    output wire [     `ARD_TBL_DATA_W-1:0] tbl_rdata,
 
     output reg                    lbl_valid,
     output reg [`ARD_LABEL_W-1:0] src_label,
@@ -123,7 +120,7 @@ module ard_label #(
           .host_we     (tbl_we),
           .host_bank   (tbl_bank),
           .host_addr   (tbl_addr[L4_ADDR_W-1:0]),
-          .host_wdata  (tbl_wdata[LEAF_NODE_W-1:0]),
+          .host_wdata  (tbl_wdata),
           .l1_data     (lane_l1_data[lane]),
           .l2_data     (lane_l2_data[lane]),
           .l3_data     (lane_l3_data[lane]),

@@ -29,10 +29,7 @@ module ard_rfc #(
     input  wire                       tbl_bank,
     input  wire [     `ARD_TBL_W-1:0] tbl_id,
     input  wire [`ARD_TBL_ADDR_W-1:0] tbl_addr,
-    // Every entry of this unit is 16 bits wide
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`ARD_TBL_DATA_W-1:0] tbl_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    `ARD_EQID_W-1:0] tbl_wdata,
     output wire                       tbl_ack,
     output wire [`ARD_TBL_DATA_W-1:0] tbl_rdata,
 
@@ -399,7 +396,7 @@ module ard_rfc #(
   // Decode the table port request
   assign host_own = tbl_id >= `ARD_T_PH0_SPORT && tbl_id <= `ARD_T_BANKREG;
   assign host_table = tbl_id[TBL_SEL_W-1:0] - FIRST_ID[TBL_SEL_W-1:0];
-  assign host_value = tbl_wdata[EQID_W-1:0];
+  assign host_value = tbl_wdata;
   assign host_count_sel = {tbl_bank, tbl_addr[1:0]};
 
   always @(*) begin

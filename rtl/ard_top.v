@@ -128,7 +128,10 @@ module ard_top #(
   wire                                   tbl_bank;
   wire [                 `ARD_TBL_W-1:0] tbl_id;
   wire [            `ARD_TBL_ADDR_W-1:0] tbl_addr;
+  // The table window is wider than the widest label node
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [            `ARD_TBL_DATA_W-1:0] tbl_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                   lbl_tbl_ack;
   wire [            `ARD_TBL_DATA_W-1:0] lbl_tbl_rdata;
   wire                                   rfc_tbl_ack;
@@ -296,7 +299,7 @@ module ard_top #(
       .tbl_bank     (tbl_bank),
       .tbl_id       (tbl_id),
       .tbl_addr     (tbl_addr),
-      .tbl_wdata    (tbl_wdata),
+      .tbl_wdata    (tbl_wdata[`ARD_LBL_LEAF_NODE_W-1:0]),
       .tbl_ack      (lbl_tbl_ack),
       .tbl_rdata    (lbl_tbl_rdata),
       .lbl_valid    (lbl_valid),
@@ -328,7 +331,7 @@ module ard_top #(
       .tbl_bank     (tbl_bank),
       .tbl_id       (tbl_id),
       .tbl_addr     (tbl_addr),
-      .tbl_wdata    (tbl_wdata),
+      .tbl_wdata    (tbl_wdata[`ARD_EQID_W-1:0]),
       .tbl_ack      (rfc_tbl_ack),
       .tbl_rdata    (rfc_tbl_rdata),
       .rfc_valid    (rfc_valid),

@@ -12,14 +12,14 @@ module ard_label_chk #(
     input logic                  op_valid,
     input logic [`ARD_OPB_W-1:0] op_data,
 
-    input logic                       tbl_req,
-    input logic                       tbl_we,
-    input logic                       tbl_bank,
-    input logic [     `ARD_TBL_W-1:0] tbl_id,
-    input logic [`ARD_TBL_ADDR_W-1:0] tbl_addr,
-    input logic [`ARD_TBL_DATA_W-1:0] tbl_wdata,
-    input logic                       tbl_ack,
-    input logic [`ARD_TBL_DATA_W-1:0] tbl_rdata,
+    input logic                            tbl_req,
+    input logic                            tbl_we,
+    input logic                            tbl_bank,
+    input logic [          `ARD_TBL_W-1:0] tbl_id,
+    input logic [     `ARD_TBL_ADDR_W-1:0] tbl_addr,
+    input logic [`ARD_LBL_LEAF_NODE_W-1:0] tbl_wdata,
+    input logic                            tbl_ack,
+    input logic [     `ARD_TBL_DATA_W-1:0] tbl_rdata,
 
     input logic lbl_valid,
 
@@ -33,8 +33,8 @@ module ard_label_chk #(
 
   logic op_packet;
   logic owned;
-  logic [`ARD_TBL_DATA_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] request;
-  logic [`ARD_TBL_DATA_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] last_request;
+  logic [`ARD_LBL_LEAF_NODE_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] request;
+  logic [`ARD_LBL_LEAF_NODE_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] last_request;
   logic [1:0] stamp;
   logic [1:0] stamp_history[1:HISTORY];
 

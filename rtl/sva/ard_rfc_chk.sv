@@ -17,7 +17,7 @@ module ard_rfc_chk #(
     input logic                       tbl_bank,
     input logic [     `ARD_TBL_W-1:0] tbl_id,
     input logic [`ARD_TBL_ADDR_W-1:0] tbl_addr,
-    input logic [`ARD_TBL_DATA_W-1:0] tbl_wdata,
+    input logic [    `ARD_EQID_W-1:0] tbl_wdata,
     input logic                       tbl_ack,
     input logic [`ARD_TBL_DATA_W-1:0] tbl_rdata,
 
@@ -44,8 +44,8 @@ module ard_rfc_chk #(
 
   logic op_packet;
   logic owned;
-  logic [`ARD_TBL_DATA_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] request;
-  logic [`ARD_TBL_DATA_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] last_request;
+  logic [`ARD_EQID_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] request;
+  logic [`ARD_EQID_W+`ARD_TBL_ADDR_W+`ARD_TBL_W+1:0] last_request;
   logic [1:0] stamp;
   logic [1:0] stamp_history[1:HISTORY];
 

@@ -92,7 +92,7 @@ module tb_rfc;
       .tbl_bank     (port.tbl_bank),
       .tbl_id       (port.tbl_id),
       .tbl_addr     (port.tbl_addr),
-      .tbl_wdata    (port.tbl_wdata),
+      .tbl_wdata    (port.tbl_wdata[`ARD_EQID_W-1:0]),
       .tbl_ack      (port.tbl_ack),
       .tbl_rdata    (port.tbl_rdata),
       .rfc_valid    (rfc_valid),
