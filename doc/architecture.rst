@@ -247,8 +247,17 @@ the next word into v3 and of 0xff into v2 before the finalization is
 made behind the add of the word's last half round, so no stage holds a
 second add. Only the first half round has logic in front of its adds
 (the xor of the key, the initial constants and the first word). Every
-other add takes both operands straight from registers, and all are
-written as plain sums, so that synthesis can choose a fast adder.
+other add takes both operands straight from registers.
+
+Each add is split into eight 8-bit blocks. Every block above the lowest
+forms its sum for a carry in of 0 and of 1, and a carry network three
+levels deep picks one of the two. The nets of the block sums and of the
+carry network are kept (``keep`` attribute), so that a synthesis that
+honours the attribute cannot form a carry chain longer than one block.
+Synthesis otherwise merged the blocks, and an
+earlier prefix network written in the RTL, back into a ripple chain
+wherever its estimate showed spare time, and the half round then missed
+the clock in the whole design.
 
 .. list-table::
    :header-rows: 1

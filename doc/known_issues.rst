@@ -137,19 +137,34 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
-``make synth`` misses 450 MHz by 51.4 ps over 8 endpoints on this
-revision (-166.5 ps in all). Four are in the SipHash half rounds of the
-cookie unit (``g_half[23]`` into ``g_half[24]``), where synthesis built
-part of a 64-bit add as a ripple chain of full adders, and four in the
+``make synth`` missed 450 MHz by 51.4 ps over 8 endpoints (-166.5 ps in
+all) on the revision before the cookie unit's adds were split into
+blocks, and has not been run since. Four were in the SipHash half
+rounds of the cookie unit (``g_half[23]`` into ``g_half[24]``), where
+synthesis built part of a 64-bit add as a ripple chain of full adders,
+and four in the
 TCP option walk of the port 1 parser (-41.3 ps, ``o1_pairs_reg`` into
 ``o2_start_reg``), whose stage O1 chains three merges whose selects each
-take the exit of the one before. The same parser path of port 0 meets
-with +179.5 ps in the same run, ``make syn-cookie`` meets with +231.0 ps
-and ``make syn-parse`` with +184.9 ps, so both paths are the least
-margins of their units in the whole design. No port path comes within
+take the exit of the one before. The same parser path of port 0 met
+with +179.5 ps in the same run, ``make syn-cookie`` met with +231.0 ps
+and ``make syn-parse`` with +184.9 ps, so both paths were the least
+margins of their units in the whole design. No port path came within
 200 ps of failing in the run. Every unit synthesis meets on this
 revision, ``make syn-ftab`` with +24.6 ps against the top's clock terms,
 and the flow table with +149.5 ps in the whole design.
+
+The adds of the half rounds are now built from 8-bit blocks whose nets
+are kept, as the section Cookie of the architecture document describes, so
+synthesis cannot form a carry chain longer than one block there.
+``make syn-cookie`` meets with +655.4 ps, and its path from
+``g_half[23]`` into ``g_half[24]`` takes 1,393 ps through 18 cells
+(1,788 ps and 33 cells before). Synthesized against periods of 3,500
+and 6,000 ps (``SYN_COOKIE_SDC`` naming a copy of ``syn/cookie.sdc``
+with the longer period), the unit kept that path at 1,473 and 1,439 ps,
+where the prefix network of the revision before grew to 3,259 and
+4,584 ps, so the margin no longer rests on the estimate of the whole
+run. Whether the whole design now meets is known only once
+``make synth`` runs again.
 
 A run of CI on a clean clone of this revision passed in 34 minutes, and
 the section CI time below gives its processor time.
