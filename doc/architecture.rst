@@ -674,7 +674,13 @@ header has failed, because a finished walk reads the pointer no more.
 The index after a fragment header is a constant of each slot. The walk
 has no adder or decoder, at the cost of about 1,200 registers per
 parser. The TCP option walk carries the last MSS option beside the last
-window scale in every segment summary, so its depth is unchanged.
+window scale in every segment summary, so its depth is unchanged. Every
+summary also carries four look-ahead flags, set while its walk has not
+ended and its exit lies inside the 4, 8, 16 and 32 bytes around its
+entry. The flags are found beside the byte summaries, so a merge enters
+on a flag and compares no exit. Segments of two and four bytes are
+merged in the cycle of the byte summaries, which leaves two merges in
+each of the two cycles that follow.
 
 The label search compares the address with the eight boundaries of a
 node in 32-bit chunks while the node leaves its RAM, and joins the
