@@ -95,7 +95,7 @@ readings of the RTL against the interface specification.
        the candidate from the operation ahead are made before the loop,
        and live bits and counts are carried.
      - ``make synth``, in which the flow table meets the clock with
-       +149.5 ps, and ``make syn-ftab``, which meets with +24.6 ps
+       +149.5 ps, and ``make syn-ftab``, which meets with +91.9 ps
        (figures in the README)
    * - DR-11
      - 2,048 disjoint source prefixes without a wildcard need 2,049

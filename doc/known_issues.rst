@@ -150,8 +150,10 @@ with +179.5 ps in the same run, ``make syn-cookie`` met with +231.0 ps
 and ``make syn-parse`` with +184.9 ps, so both paths were the least
 margins of their units in the whole design. No port path came within
 200 ps of failing in the run. Every unit synthesis meets on this
-revision, ``make syn-ftab`` with +24.6 ps against the top's clock terms,
-and the flow table with +149.5 ps in the whole design.
+revision, ``make syn-ftab`` with +91.9 ps against the top's clock terms
+(+24.6 ps before the update loop's flush tests were formed ahead of its
+select), and the flow table with +149.5 ps in the whole design. The
+whole design has not been synthesized since that change.
 
 The adds of the half rounds are now built from 8-bit blocks whose nets
 are kept, as the section Cookie of the architecture document describes, so

@@ -115,7 +115,7 @@ sequence.
 | `test-tb_proxy_mix_race` | a cookie ACK and the server's SYN+ACK in the next slot | met: the window update carries the cookie + 1 |
 | `tb-proxy-mix-full` (outside CI) | same as `test-tb_proxy_mix`, 1,000 clients over 4,000,000 cycles | met: 743,163 frames, 7,696 proxied and 10,092 direct connections, every frame, verdict and statistic equal to the model's |
 | `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met on the revision before the cookie unit's adds were split into blocks, and not run since: worst setup slack -51.4 ps over 8 endpoints, 4 in the SipHash half rounds of the cookie unit (`g_half[23]` into `g_half[24]`) and 4 in the TCP option walk of the port 1 parser (-41.3 ps, `o1_pairs_reg` into `o2_start_reg`; the same path of port 0 meets with +179.5 ps), 1,769,537 cells and 3,640 RAM macros in 2.65 mm2, with the ports loaded and driven. The flow table meets with +149.5 ps in the same run |
-| `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +24.6 ps, no failing endpoint, 567,543 cells, against the top's clock terms |
+| `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +91.9 ps, no failing endpoint, 567,738 cells, against the top's clock terms |
 | `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +303.8, +414.5, +655.4, +185.2 and +584.6 ps, no failing endpoint |
 | `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port with minimum and maximum delays | met: every net routed, 0 router DRC violations, worst setup +31.5 ps and hold +11.5 ps at WC, +375.6 ps and +11.3 ps at BC. Every path from `aresetn` is timed (worst setup +31.5 ps and hold +59.4 ps at WC, +375.6 ps and +175.0 ps at BC), every output carries 5 fF and every input a BUFx2 driver. 1,097,675 cells and 342 RAM macros at 43.4 % of a 616,264 um2 core, connection check passed |
 | `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not met: 11 of the 12 units and the top with the units as boxes proved equal, `u_verdict` undecided in two runs on this revision, the longer with a budget of 3,300 s on an otherwise idle machine (6 compare points of the beat's byte count) |
