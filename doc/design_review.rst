@@ -94,8 +94,9 @@ readings of the RTL against the interface specification.
      - No arithmetic in the loop. Compares against the stored value and
        the candidate from the operation ahead are made before the loop,
        and live bits and counts are carried.
-     - ``make synth``, in which the flow table meets the clock with
-       +149.5 ps, and ``make syn-ftab``, which meets with +91.9 ps
+     - ``make synth``, in which the flow table's update loop holds the
+       least margin of the design, +70.5 ps, and ``make syn-ftab``, which
+       meets with +91.9 ps
        (figures in the README)
    * - DR-11
      - 2,048 disjoint source prefixes without a wildcard need 2,049

@@ -137,37 +137,6 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
-``make synth`` missed 450 MHz by 51.4 ps over 8 endpoints (-166.5 ps in
-all) on the revision before the cookie unit's adds were split into
-blocks, and has not been run since. Four were in the SipHash half
-rounds of the cookie unit (``g_half[23]`` into ``g_half[24]``), where
-synthesis built part of a 64-bit add as a ripple chain of full adders,
-and four in the
-TCP option walk of the port 1 parser (-41.3 ps, ``o1_pairs_reg`` into
-``o2_start_reg``), whose stage O1 chains three merges whose selects each
-take the exit of the one before. The same parser path of port 0 met
-with +179.5 ps in the same run, ``make syn-cookie`` met with +231.0 ps
-and ``make syn-parse`` with +184.9 ps, so both paths were the least
-margins of their units in the whole design. No port path came within
-200 ps of failing in the run. Every unit synthesis meets on this
-revision, ``make syn-ftab`` with +91.9 ps against the top's clock terms
-(+24.6 ps before the update loop's flush tests were formed ahead of its
-select), and the flow table with +149.5 ps in the whole design. The
-whole design has not been synthesized since that change.
-
-The adds of the half rounds are now built from 8-bit blocks whose nets
-are kept, as the section Cookie of the architecture document describes, so
-synthesis cannot form a carry chain longer than one block there.
-``make syn-cookie`` meets with +655.4 ps, and its path from
-``g_half[23]`` into ``g_half[24]`` takes 1,393 ps through 18 cells
-(1,788 ps and 33 cells before). Synthesized against periods of 3,500
-and 6,000 ps (``SYN_COOKIE_SDC`` naming a copy of ``syn/cookie.sdc``
-with the longer period), the unit kept that path at 1,473 and 1,439 ps,
-where the prefix network of the revision before grew to 3,259 and
-4,584 ps, so the margin no longer rests on the estimate of the whole
-run. Whether the whole design now meets is known only once
-``make synth`` runs again.
-
 A run of CI on a clean clone of this revision passed in 34 minutes, and
 the section CI time below gives its processor time.
 
@@ -306,13 +275,23 @@ Runs outside CI
    checked in CI by ``make test-model_placement`` only.
 
 Synthesis margins
-   The margin of the whole design depends on the RTL of every unit, and
-   the worst path lies in the flow table's update loop, the parsers'
-   option walk or the cookie unit's SipHash rounds. Synthesis
+   ``make synth`` meets with +70.5 ps on this revision, and the least
+   margins lie in the flow table's update loop (+70.5 ps into
+   ``res_client_maxwin_reg``), the link meter of the verdict unit
+   (+109.9 ps) and the header stage of the parsers (+125.8 ps). Synthesis
    builds the whole design 100 ps inside the clock and reports the slack
    against the constraints, because it trades spare time for area until
    its own estimate is just met and leaves some fan-out trees to layout,
-   which its reports time up to about 120 ps later.
+   which its reports time up to about 120 ps later. The cookie unit's
+   half-round adds are built from 8-bit blocks whose nets carry the
+   ``keep`` attribute, so that synthesis cannot join them into a ripple
+   chain, as it did with the written prefix network before. A flow that
+   ignores the attribute can join them again, and the kept nets also keep
+   70 register bits of the last half round that nothing reads. The link
+   meter and the flow table's check stage still use the written prefix
+   adder of ``rtl/ard_adders.vh``. The option walk's first stage, which
+   now also merges segments of four bytes, is its least margin in ``make
+   syn-parse`` (+450.2 ps against +951.7 ps before).
 
 Flush tests of the write-back entry
    The four registered flush tests of the write-back entry

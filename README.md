@@ -12,10 +12,8 @@ specified in [doc/interface.rst](doc/interface.rst), and software uses
 the register header [include/ard_regs.h](include/ard_regs.h).
 
 This is release 1.0 (see `VERSION`).
-Every unit meets 450 MHz alone in synthesis. The whole design missed
-by 51.4 ps in the cookie unit's SipHash rounds and by 41.3 ps in the TCP
-option walk of one parser on the revision before the cookie unit's adds
-were split into blocks, and has not been synthesized since. The layout at reduced size meets every check
+Every unit meets 450 MHz alone in synthesis, and so does the whole
+design at full size. The layout at reduced size meets every check
 at both corners, with every path from `aresetn` timed and the ports
 loaded and driven, and its routed netlist is proved equal to its RTL
 unit by unit except `u_verdict`, whose proof ran out of its budget.
@@ -114,7 +112,7 @@ sequence.
 | `test-tb_proxy_mix` | proxied and ordinary connections at random on both ports, every frame equal to the model's | met: 57,866 frames, 515 proxied and 513 direct connections and 5,043 generated frames |
 | `test-tb_proxy_mix_race` | a cookie ACK and the server's SYN+ACK in the next slot | met: the window update carries the cookie + 1 |
 | `tb-proxy-mix-full` (outside CI) | same as `test-tb_proxy_mix`, 1,000 clients over 4,000,000 cycles | met: 743,163 frames, 7,696 proxied and 10,092 direct connections, every frame, verdict and statistic equal to the model's |
-| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | not met on the revision before the cookie unit's adds were split into blocks, and not run since: worst setup slack -51.4 ps over 8 endpoints, 4 in the SipHash half rounds of the cookie unit (`g_half[23]` into `g_half[24]`) and 4 in the TCP option walk of the port 1 parser (-41.3 ps, `o1_pairs_reg` into `o2_start_reg`; the same path of port 0 meets with +179.5 ps), 1,769,537 cells and 3,640 RAM macros in 2.65 mm2, with the ports loaded and driven. The flow table meets with +149.5 ps in the same run |
+| `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met: worst setup slack +70.5 ps in the flow table's update loop, no failing endpoint, 1,770,794 cells and 3,640 RAM macros in 2.65 mm2, with the ports loaded and driven |
 | `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +91.9 ps, no failing endpoint, 567,738 cells, against the top's clock terms |
 | `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +303.8, +414.5, +655.4, +185.2 and +584.6 ps, no failing endpoint |
 | `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port with minimum and maximum delays | met: every net routed, 0 router DRC violations, worst setup +31.5 ps and hold +11.5 ps at WC, +375.6 ps and +11.3 ps at BC. Every path from `aresetn` is timed (worst setup +31.5 ps and hold +59.4 ps at WC, +375.6 ps and +175.0 ps at BC), every output carries 5 fF and every input a BUFx2 driver. 1,097,675 cells and 342 RAM macros at 43.4 % of a 616,264 um2 core, connection check passed |
