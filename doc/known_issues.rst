@@ -26,10 +26,9 @@ in cycles 3 to D - 12.
 
 ``ftab_forward`` runs at depth 14 in CI (operations 1 to 4 cycles apart),
 one step less than ``ftab_forward_deep`` (depth 15) of ``make
-formal-deep``, whose last step costs more than the rest of the run. Both
-passed on this revision, ``ftab_forward`` in 3,134 s (659 s of processor
-time) at a load of 10 to 51 on 8 cores and ``ftab_forward_deep`` in
-1,523 s (834 s) at a load of 10 to 16.
+formal-deep``, whose last step costs more than the rest of the run.
+``ftab_forward_deep`` passed on this revision in 353 s (357 s of
+processor time) beside a layout and two other proofs.
 
 ``ftab_keep`` runs at depth 18, the least at which a query 3 cycles
 behind an insert in cycle 3 gives a result that its keeping check
@@ -45,9 +44,9 @@ Operations 6 and 7 cycles apart are checked by ``ftab_forward7`` (depth
 free of operations (cycles 6 to 8 and 5 to 8), because full runs to those
 depths do not finish within the time limit. An operation 7 cycles behind
 another is the first to read the bucket back from the RAM. Both run in
-``make formal-deep``, and both passed on this revision at a load of 10 to
-12: ``ftab_forward7`` in 525 s (426 s of processor time) and
-``ftab_seq7`` in 442 s (364 s).
+``make formal-deep``, and both passed on this revision beside a layout
+and two other proofs: ``ftab_forward7`` in 190 s (203 s of processor
+time) and ``ftab_seq7`` in 180 s (200 s).
 
 The harness narrows TCP numbers and timeouts to 4 bits, so sequence wrap
 is left to simulation, and the choice of the emptiest candidate across
@@ -65,10 +64,9 @@ is not tied to its port.
 ``ftab_seq_proxy`` (depth 19) compares the operations entering in cycles
 3 to 7 with the SYN proxy, which takes in a P2, a P8 in the next round of
 port slots and a translated packet behind it. It runs in ``make
-formal-deep`` and passed on this revision in 2,446 s (1,599 s of
-processor time) at a load of 9 to 18. Its cover run ``ftab_reach_proxy``
-reached a SYN to the server in step 14, a translated verdict in step 16
-and a P8 in step 17. The harness leaves out a server's SYN+ACK one or two
+formal-deep`` and passed on this revision in 630 s (639 s of processor
+time). Its cover run ``ftab_reach_proxy`` reached a SYN to the server in
+step 14, a translated verdict in step 16 and a P8 in step 17. The harness leaves out a server's SYN+ACK one or two
 slots behind the cookie ACK that creates its entry. ``ftab_proxy_p2``
 (depth 16) runs without that assumption and ``ftab_codes`` (depth 15)
 offers the unassigned action codes 5 to 7 as well, both in CI. The case
@@ -85,8 +83,8 @@ the assumption removes no case from the runs.
 ``ftab_forward_proxy`` (``make formal-deep``) runs the forwarding
 properties of ``ftab_forward`` with the proxy harness of
 ``ftab_seq_proxy`` at depth 14, which checks the update stage for the
-operations entering in cycles 3 to 7. It passed on this revision in 804 s
-(777 s of processor time) at a load of 7 to 11. The flow-table testbench
+operations entering in cycles 3 to 7. It passed on this revision in 359 s
+(371 s of processor time). The flow-table testbench
 (``make test-ftab-quick``) also runs the order that is hardest for the
 check stage: a P2, an RST with an invalid cookie that removes the entry,
 a host insert of the key and a server's SYN+ACK in cycles 3 to 6, and a
