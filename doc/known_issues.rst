@@ -142,8 +142,8 @@ Layout at reduced size
 ----------------------
 
 ``make pnr`` lays out ``ard_top`` with the reduced table sizes of
-``REDUCED_PARAMS`` in the Makefile. Its netlist holds 822,904 cells, of
-which 236,208 are registers, and 342 RAM macros, far above the 40,000
+``REDUCED_PARAMS`` in the Makefile. Its netlist holds 818,273 cells, of
+which 235,958 are registers, and 342 RAM macros, far above the 40,000
 cells aimed at for the reduced build. Most registers sit in the parsers,
 the hash, the cookie unit, the flow-table pipeline and the label lines,
 whose widths do not depend on the table sizes, so no choice of sizes
@@ -154,12 +154,12 @@ as modules with the ports of their text, so that the routed netlist can
 be proved equal to its RTL unit by unit.
 
 On this revision the layout meets every check that the requirements set
-(figures in the README), and it took about 25 minutes from synthesis to the report on four cores
-with a peak of 16.6 GB in detailed routing. Hold is closed by two settings of
+(figures in the README), and it took about 16 minutes from synthesis to
+the report on six cores, with a peak of 17.0 GB in detailed routing. Hold is closed by two settings of
 ``pnr/config.mk`` and one hook: a margin of 15 ps in the hold repairs of
 the clock-tree and global-routing steps (``HOLD_SLACK_MARGIN``), and a
 hold repair on the extracted wires after detailed routing, which took
-the worst hold slack from -62.3 ps on 97 endpoints to +10.7 ps. Port
+the worst hold slack from -58.0 ps to +5.8 ps in its first round. Port
 delays per corner are not used, so the virtual clock of the port delays
 takes one latency for both corners and hold repair pads the port paths
 by the difference of the two trees.
@@ -184,18 +184,11 @@ reads is marked, because the removal of dead logic would otherwise leave
 such a port without a driver, and every net that reaches a unit input
 that nothing inside the unit reads is marked, so that no repair buffers
 it and leaves the old net on the unread pin with no driver. On this
-revision the hook marked the drivers of 372 unread output bits, and
-2,104 nets that reach 3,407 unread input bits. Most of those input bits
-are the 1,136 bits of ``tbl_wdata`` above the 16 that ``u_rfc`` reads and
-the bits of the operation bus that each unit leaves. A marked net gets no
-buffers, so hold repair cannot pad a path that runs through it alone.
-Since that layout, ``u_rfc`` and ``u_label`` take only the ``tbl_wdata``
-bits that they read, which removes 1,148 of those input pins and leaves
-bits 1,140 to 1,151 of the control unit's ``tbl_wdata`` output unread.
-That change and the flow-table clean-ups that came with it (the check
-stage's results on one bus, the flush tests of the update loop formed
-ahead of its select) have not been laid out, so the layout figures of
-this section are those of the revision before them.
+revision the hook marked the drivers of 372 unread output bits, and 968
+nets that reach 2,259 unread input bits, most of them the bits of the
+operation bus that each unit leaves. ``u_rfc`` and ``u_label`` take only
+the ``tbl_wdata`` bits that they read. A marked net gets no buffers, so
+hold repair cannot pad a path that runs through it alone.
 
 ``make pnr-report`` checks every connection of the routed netlist with
 the synthesis tool's own commands, and ``make pnr-netlist-check`` runs
