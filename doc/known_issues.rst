@@ -27,17 +27,17 @@ in cycles 3 to D - 12.
 ``ftab_forward`` runs at depth 14 in CI (operations 1 to 4 cycles apart),
 one step less than ``ftab_forward_deep`` (depth 15) of ``make
 formal-deep``, whose last step costs more than the rest of the run.
-``ftab_forward_deep`` passed on this revision in 353 s (357 s of
-processor time) beside a layout and two other proofs.
+On this revision ``ftab_forward`` passed in CI in 245 s (192 s of
+processor time), and ``ftab_forward_deep`` in 353 s (357 s) beside a
+layout and two other proofs.
 
 ``ftab_keep`` runs at depth 18, the least at which a query 3 cycles
 behind an insert in cycle 3 gives a result that its keeping check
-compares. On this revision it passed in 569 s (583 s of processor time)
-at a load of 6 to 9. Run beside the other flow-table proofs of ``make
-formal`` at a load of 10 to 51, it stopped at its one-hour limit after
-steps 0 to 16 had passed in 3,044 s, with its last step undecided, so on
-a machine loaded that far the proof fails CI. Its time on an idle machine
-has not been measured.
+compares. On this revision it passed in CI in 328 s (265 s of processor
+time). On an earlier revision, run beside the other flow-table proofs of
+``make formal`` at a load of 10 to 51, it stopped at its one-hour limit
+with its last step undecided, so on a machine loaded that far the proof
+fails CI.
 
 Operations 6 and 7 cycles apart are checked by ``ftab_forward7`` (depth
 17) and ``ftab_seq7`` (depth 20) only with some cycles between them kept
@@ -135,8 +135,8 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
-A run of CI on a clean clone of this revision passed in 34 minutes, and
-the section CI time below gives its processor time.
+``.ci/run`` is not shown to pass in under 35 minutes on this revision
+(see CI time below).
 
 Layout at reduced size
 ----------------------
@@ -313,10 +313,15 @@ Table fills
 CI time
    The requirements aim CI at half an hour, and the target is a run of
    ``.ci/run`` under 35 minutes on a clean clone on an idle 8-core
-   machine. CI's own run of the revision before the present schedule
-   passed in 3,553 s. The present schedule has not been measured on an
-   idle machine. A run on a clean clone of this revision passed in 74
-   minutes on a machine shared with a layout and its equivalence jobs.
+   machine. A run on a clean clone of this revision with an empty HOME
+   passed in 40 minutes 5 s and 11,575 s of processor time, on a machine
+   that also ran the layout's equivalence proof of ``u_verdict`` on two
+   threads. A run of the revision before, without ``tb_proxy_reset`` and
+   ``tb_link_meter``, passed in 34 minutes under the same kind of load.
+   Both tests load a policy, about 413,000 cycles each time
+   (``tb_proxy_reset`` five times, in about 9 minutes), and row m47 now
+   runs against ``tb_link_meter`` in 753 s. The present schedule has not
+   been measured on an idle machine.
 
    The jobs below take the most processor time. Their wall-clock times
    were taken on the shared machine, whose load stretches them by up to
