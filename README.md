@@ -95,7 +95,7 @@ sequence.
 | `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes, with host commands running | met: 8,500 frames per port at 148.80 Mpps, then 6,000 per port with 54 host commands, IMIX and random sizes, every output beat at entry + 96 and no overrun |
 | `tb-rate-full` (outside CI) | same, at least 50,000 packets per port | met: 52,000 frames per port with 704 host commands, 34,666 of them at 148.81 Mpps, every beat at entry + 96 and every verdict equal to the model's |
 | `test-tb_bigframe` | latency and exact counts for frames over 16 MiB | met: frames of 2^24 + 1 to 2^24 + 63 bytes and of 65,534 to 65,536 bytes amid 380 ordinary frames, every beat at entry + 96 and byte counters equal to the model's |
-| `test-tb_reset`, `test-tb_reset_state`, `test-tb_reset_short1` to `3` | a reset alone, in mid-traffic and with control work pending, from random initial state with assertions on, and an access in the first cycle after it | met: every register and counter back to its reset value, no stale completion or log record, transfers accepted in the first cycle after each reset, and no assertion firing after power-up and mid-traffic resets of 1, 2 and 3 cycles from random flop state in the two-state simulator |
+| `test-tb_reset`, `test-tb_reset_state`, `test-tb_reset_short1` to `3`, `test-tb_proxy_reset` | a reset alone, in mid-traffic and with control work pending, from random initial state with assertions on, and an access in the first cycle after it | met: every register and counter back to its reset value, no stale completion, log record or generated frame (resets of 1, 2, 3 and 8 cycles with cookies queued and leaving), transfers accepted in the first cycle after each reset, and no assertion firing after power-up and mid-traffic resets of 1, 2 and 3 cycles from random flop state in the two-state simulator |
 | `test-tb_smoke_4state`, `test-tb_reset_edge1_4state`, `test-tb_reset_short2_4state`, `test-tb_reset_short3_4state` | the smoke and short reset tests in the four-state simulator with the checkers bound | met: the testbench's checks pass and no assertion fires after the usual reset of 8 cycles, after power-up resets of 1, 2 and 3 edges and after resets of 1 to 3 cycles in mid-traffic |
 | `test-tb_commit`, `test-tb_overlay` | every packet classified under one epoch, overlay live from the next slot | met: 3 commits and 24 overlay writes under line-rate traffic |
 | `test-review_idle` | idle entry removed no earlier than its timeout, no later than 60 us after | met: found at age 1,000 us and gone at 1,001 us with a timeout of 1,000 us |
