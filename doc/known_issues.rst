@@ -224,10 +224,14 @@ the top hands it, then the top with every unit as a black box in both
 designs. ``make pnr-equiv-synth`` runs the same jobs on the netlist of
 synthesis with the units kept. Each job has two threads, 8 GB and one
 hour. On the routed netlist of this revision every job passes except
-``u_verdict``, which ended undecided (exit 2) in both of its runs: at its
-one-hour budget on a machine shared with a CI run, and at 3,300 s on an
-otherwise idle machine, with 6 compare points of the beat's byte count
-left open. ``make pnr-equiv-synth`` has not run on this revision.
+``u_verdict``, which ended undecided (exit 2) at its one-hour budget
+(3,586 s, 3.7 GB) on a machine shared with a CI run, with 4 compare
+points of the beat's byte count left open. On the routed netlist of the
+revision before it ended undecided in both of its runs, the longer at
+3,300 s on an otherwise idle machine. The count of a beat's ``tkeep``
+bits is built by synthesis as an adder tree in its own order, and the
+checker finds no match for its inner nets. ``make pnr-equiv-synth`` has
+not run on this revision.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the

@@ -116,7 +116,7 @@ sequence.
 | `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +91.9 ps, no failing endpoint, 567,738 cells, against the top's clock terms |
 | `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +303.8, +414.5, +655.4, +185.2 and +584.6 ps, no failing endpoint |
 | `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port with minimum and maximum delays | met: every net routed, 0 router DRC violations, worst setup +71.4 ps and hold +7.0 ps at WC, +456.7 ps and +11.4 ps at BC. Every path from `aresetn` is timed (worst setup +101.8 ps and hold +36.6 ps at WC, +456.7 ps and +141.6 ps at BC), every output carries 5 fF and every input a BUFx2 driver. 1,084,411 cells and 342 RAM macros at 43.3 % of a 614,908 um2 core, connection check passed |
-| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not met: 11 of the 12 units and the top with the units as boxes proved equal, `u_verdict` undecided in two runs on this revision, the longer with a budget of 3,300 s on an otherwise idle machine (6 compare points of the beat's byte count) |
+| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not met: 11 of the 12 units and the top with the units as boxes proved equal on this revision, `u_verdict` undecided at its one-hour budget (4 compare points of the beat's byte count), as in two runs on the revision before |
 | `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met on the revision before the flow table's flush-test repair: every unit and the top with the units as boxes. Not run on this revision, whose routed netlist `pnr-equiv` proves |
 | `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the routed netlist of this revision: the salted smoke test with 0 errors at cycle 2,171, every control output known for 200 cycles after reset |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
