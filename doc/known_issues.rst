@@ -228,10 +228,10 @@ hour. On the routed netlist of this revision every job passes except
 (3,586 s, 3.7 GB) on a machine shared with a CI run, with 4 compare
 points of the beat's byte count left open. On the routed netlist of the
 revision before it ended undecided in both of its runs, the longer at
-3,300 s on an otherwise idle machine. The count of a beat's ``tkeep``
-bits is built by synthesis as an adder tree in its own order, and the
-checker finds no match for its inner nets. ``make pnr-equiv-synth`` has
-not run on this revision.
+3,300 s on an otherwise idle machine. Synthesis builds the count of a
+beat's ``tkeep`` bits as an adder tree in its own order, and why the
+checker gives no answer there has not been found. ``make
+pnr-equiv-synth`` has not run on this revision.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the
