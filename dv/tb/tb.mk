@@ -9,7 +9,7 @@ TB_SEED ?= $(SEED)
 TB_TESTS := smoke flows rules handshake rate commit overlay refuse flood \
   ageing reset reset_state reset_short1 reset_short2 reset_short3 capacity \
   overrun cntsweep bigframe proxy proxy_cookie proxy_setup proxy_modes \
-  proxy_load proxy_mix proxy_mix_race link_meter proxy_reset
+  proxy_load proxy_mix proxy_mix_race link_meter proxy_reset byte_count
 
 # Edges of the power-up reset where a test needs fewer than the usual 8
 TB_RESET_CYCLES_reset_short1 := 1
@@ -68,7 +68,7 @@ $(TB_SO): $(TB_SO_OBJ)
 # Traffic captures, written by the generators at build time
 TB_CASE_SCRIPTS := $(addprefix $(TB_CASE_DIR)/,flows.py handshake.py rate.py \
   random_keys.py flood.py ageing.py overrun.py cntsweep.py bigframe.py \
-  proxy.py proxy_load.py reduced.py)
+  proxy.py proxy_load.py reduced.py byte_count.py)
 TB_CASE_STAMPS := $(patsubst $(TB_CASE_DIR)/%.py,$(TB_GEN)/%.done,$(TB_CASE_SCRIPTS))
 
 # The proxy captures share the frame builder of proxycase.py
