@@ -191,6 +191,29 @@ Tests
        forwarded beat is checked at entry + L, and every dropped frame of
        64 KiB or more must leave a log record, whose length saturates at
        65,535
+   * - ``byte_count``
+     - Every length from 60 to 191 bytes on each port, with one frame of 4
+       to 24 beats and jumbo frames of 9,000, 9,153 and 9,216 bytes, so
+       that every last-beat size from 1 to 64 bytes comes in frames of one
+       beat (60 to 64 bytes) and of two and more. The frames are sent
+       grouped by last-beat size at line rate, then shuffled with idle
+       cycles before and inside them, then as frames of 65,598 and 65,599
+       bytes. Each port and last-beat size has its own rule, and port 0
+       denies the odd sizes and port 1 the even ones. Pairs of frames of
+       one length then enter both ports in the same cycle, to a rule per
+       size that both ports share. Every rule's packet and byte counters
+       must equal the model's and the sum of the lengths sent, every
+       packet must get the rule and verdict that the test planned, and
+       every dropped frame must leave a log record equal to the model's,
+       with a record for every last-beat size. Last, one round per
+       last-beat size sets each output's link meter, with LINK_RATE at 0,
+       to a forwarded frame of that size plus 24 bytes, and a SYN on the
+       other port queues a cookie behind it. The cookie must wait while
+       LINK_SLACK equals the meter and start within the wait bound once
+       LINK_SLACK is one byte higher. The rules sit in overlay slots of
+       priority 0, which win over any RFC result, and the bank is
+       committed without RFC tables, because loading them takes about
+       400,000 cycles
    * - ``review_*``
      - Top-level cases written for the design review rows, from the case
        scripts of the same name in ``dv/tests/cases``
@@ -724,11 +747,12 @@ Features
      - ``cp_commit_flip_inflight``, ``cp_commit_behind_flush``,
        ``cp_commit_waits_reval``, ``cp_commit_waits_init``
    * - Per-rule counters
-     - ``slotvd``, ``ovlctl``, ``flows``, ``cntsweep``, ``bigframe``
+     - ``slotvd``, ``ovlctl``, ``flows``, ``cntsweep``, ``bigframe``,
+       ``byte_count``
      - ``cp_cnt_read_update_pending``, ``cp_cnt_read_forwarded``,
        ``cp_cnt_update_forwarded``, ``cp_cnt_sweep_with_update``
    * - Drop log
-     - ``slotvd``, ``flood``, ``flows``, ``bigframe``
+     - ``slotvd``, ``flood``, ``flows``, ``bigframe``, ``byte_count``
      - ``cp_log_overflow``, ``cp_log_backpressure``,
        ``cp_top_log_with_traffic``
    * - Interrupts
@@ -762,7 +786,7 @@ Features
        ``cp_px_p12_server``, ``cp_px_row9_rst``
    * - Generated-frame queues, output merge and link meter
      - ``vdgen``, ``vdgen_builder``, ``tb_proxy``, ``tb_proxy_load``,
-       ``tb_link_meter``
+       ``tb_link_meter``, ``tb_byte_count``
      - ``cp_gen_push_both``, ``cp_gen_queue_full_drop``,
        ``cp_merge_start_one_beat``, ``cp_merge_start_two_beats``,
        ``cp_merge_defer_meter``, ``cp_merge_defer_line``,
