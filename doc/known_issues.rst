@@ -135,6 +135,10 @@ table would, and the smoke test covers both.
 Missed targets
 --------------
 
+``make pnr`` fails, because the equivalence proof of ``u_verdict`` gives
+no answer within its budget (see Equivalence at reduced size below), so
+this revision is not a release.
+
 ``.ci/run`` is not shown to pass in under 35 minutes on this revision
 (see CI time below).
 
@@ -224,14 +228,29 @@ the top hands it, then the top with every unit as a black box in both
 designs. ``make pnr-equiv-synth`` runs the same jobs on the netlist of
 synthesis with the units kept. Each job has two threads, 8 GB and one
 hour. On the routed netlist of this revision every job passes except
-``u_verdict``, which ended undecided (exit 2) at its one-hour budget
-(3,586 s, 3.7 GB) on a machine shared with a CI run, with 4 compare
-points of the beat's byte count left open. On the routed netlist of the
-revision before it ended undecided in both of its runs, the longer at
-3,300 s on an otherwise idle machine. Synthesis builds the count of a
-beat's ``tkeep`` bits as an adder tree in its own order, and why the
-checker gives no answer there has not been found. ``make
-pnr-equiv-synth`` has not run on this revision.
+``u_verdict``, which ends undecided (exit 2) at its budget with the
+upper bits of the byte count of both ports open (``a_count_reg`` of
+``ard_verdict_port``, the count of a beat's ``tkeep`` bits). ``make
+pnr-equiv-synth PNR_EQ_ONLY=u_verdict`` ends the same way on the
+synthesized netlist (3,585 s, 3.9 GB, 4 compare points open).
+
+The cause is known only in part. The count is not hard on its own: in
+runs by hand the checker proved it within seconds when it was
+synthesized alone and when its cells were copied out of the unit's
+netlist. In the proof of the whole unit the checker first pairs the
+unit's registers, and the points of the count are then left to a search
+that does not finish. A proof of the unit synthesized alone, with the
+count moved into a module of its own and left as a box, ran out of its
+memory budget, so the rest of the unit is hard for the checker too. With the synthesis
+stages of the unit alone as hints, the netlist of that same synthesis
+was proved in minutes, with the count written either as a loop or as a
+tree of kept sums. The layout's netlist comes from the synthesis of the
+reduced top, whose stages hold the whole top as one flat module that a
+unit job cannot read, and the stages of the unit alone did not lead the
+proof of the top's ``u_verdict`` to an answer before that run was
+stopped. A proof guided by stages that lead to the netlist under test
+needs each unit synthesized on its own and joined into the top for the
+layout, which has not been built.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the

@@ -11,12 +11,14 @@ active-low reset (`aresetn`). The behaviour at the ports and registers is
 specified in [doc/interface.rst](doc/interface.rst), and software uses
 the register header [include/ard_regs.h](include/ard_regs.h).
 
-This is release 1.0 (see `VERSION`).
 Every unit meets 450 MHz alone in synthesis, and so does the whole
 design at full size. The layout at reduced size meets every check
 at both corners, with every path from `aresetn` timed and the ports
-loaded and driven, and its routed netlist is proved equal to its RTL
-unit by unit except `u_verdict`, whose proof ran out of its budget.
+loaded and driven. Its routed netlist is proved equal to its RTL unit
+by unit except `u_verdict`, whose proof gives no answer within its
+budget, so `make pnr` fails and this revision is not a release
+(`VERSION` reads 1.1-dev). Release 1.0, which had no SYN proxy, is the
+commit that first set `VERSION` to 1.0.
 [doc/known_issues.rst](doc/known_issues.rst) lists these and every other
 open item.
 
@@ -95,6 +97,7 @@ sequence.
 | `test-tb_rate` | every forwarded first beat exactly L after entry, no loss but policy drops, both ports at 148.8 Mpps of 64-byte frames and with mixed sizes, with host commands running | met: 8,500 frames per port at 148.80 Mpps, then 6,000 per port with 54 host commands, IMIX and random sizes, every output beat at entry + 96 and no overrun |
 | `tb-rate-full` (outside CI) | same, at least 50,000 packets per port | met: 52,000 frames per port with 704 host commands, 34,666 of them at 148.81 Mpps, every beat at entry + 96 and every verdict equal to the model's |
 | `test-tb_bigframe` | latency and exact counts for frames over 16 MiB | met: frames of 2^24 + 1 to 2^24 + 63 bytes and of 65,534 to 65,536 bytes amid 380 ordinary frames, every beat at entry + 96 and byte counters equal to the model's |
+| `test-tb_byte_count` | per-rule packet and byte counts, log lengths and link meter for every last-beat size on both ports | met: 1,448 frames of 60 to 65,599 bytes, every last-beat size from 1 to 64 on both ports, to 194 overlay rules, every counter equal to the model's and to the lengths sent, every dropped frame's log record equal to the model's, and each output's cookie held while LINK_SLACK equals the meter and started once it is one byte higher, for every size |
 | `test-tb_reset`, `test-tb_reset_state`, `test-tb_reset_short1` to `3`, `test-tb_proxy_reset` | a reset alone, in mid-traffic and with control work pending, from random initial state with assertions on, and an access in the first cycle after it | met: every register and counter back to its reset value, no stale completion, log record or generated frame (resets of 1, 2, 3 and 8 cycles with cookies queued and leaving), transfers accepted in the first cycle after each reset, and no assertion firing after power-up and mid-traffic resets of 1, 2 and 3 cycles from random flop state in the two-state simulator |
 | `test-tb_smoke_4state`, `test-tb_reset_edge1_4state`, `test-tb_reset_short2_4state`, `test-tb_reset_short3_4state` | the smoke and short reset tests in the four-state simulator with the checkers bound | met: the testbench's checks pass and no assertion fires after the usual reset of 8 cycles, after power-up resets of 1, 2 and 3 edges and after resets of 1 to 3 cycles in mid-traffic |
 | `test-tb_commit`, `test-tb_overlay` | every packet classified under one epoch, overlay live from the next slot | met: 3 commits and 24 overlay writes under line-rate traffic |
@@ -115,9 +118,9 @@ sequence.
 | `synth` (outside CI) | 450 MHz at full size (ASAP7 slow corner, 2,222 ps) | met: worst setup slack +70.5 ps in the flow table's update loop, no failing endpoint, 1,770,794 cells and 3,640 RAM macros in 2.65 mm2, with the ports loaded and driven |
 | `syn-ftab` (outside CI) | flow table alone at 450 MHz | met: +91.9 ps, no failing endpoint, 567,738 cells, against the top's clock terms |
 | `syn-parse`, `syn-label`, `syn-cookie`, `syn-verdict`, `syn-resp` (outside CI) | each unit alone at 450 MHz | met: +303.8, +414.5, +655.4, +185.2 and +584.6 ps, no failing endpoint |
-| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port with minimum and maximum delays | met: every net routed, 0 router DRC violations, worst setup +71.4 ps and hold +7.0 ps at WC, +456.7 ps and +11.4 ps at BC. Every path from `aresetn` is timed (worst setup +101.8 ps and hold +36.6 ps at WC, +456.7 ps and +141.6 ps at BC), every output carries 5 fF and every input a BUFx2 driver. 1,084,411 cells and 342 RAM macros at 43.3 % of a 614,908 um2 core, connection check passed |
-| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not met: 11 of the 12 units and the top with the units as boxes proved equal on this revision, `u_verdict` undecided at its one-hour budget (4 compare points of the beat's byte count), as in two runs on the revision before |
-| `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | met on the revision before the flow table's flush-test repair: every unit and the top with the units as boxes. Not run on this revision, whose routed netlist `pnr-equiv` proves |
+| `pnr` (outside CI) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC, every port with minimum and maximum delays | layout met, target not met because `pnr-equiv` below fails: every net routed, 0 router DRC violations, worst setup +71.4 ps and hold +7.0 ps at WC, +456.7 ps and +11.4 ps at BC. Every path from `aresetn` is timed (worst setup +101.8 ps and hold +36.6 ps at WC, +456.7 ps and +141.6 ps at BC), every output carries 5 fF and every input a BUFx2 driver. 1,084,411 cells and 342 RAM macros at 43.3 % of a 614,908 um2 core, connection check passed |
+| `pnr-equiv` (outside CI) | routed netlist equal to its RTL | not met: 11 of the 12 units and the top with the units as boxes proved equal on this revision, `u_verdict` undecided at its one-hour budget with the byte counts of its two ports open |
+| `pnr-equiv-synth` (outside CI) | synthesized netlist equal to its RTL | not met: with `PNR_EQ_ONLY=u_verdict` on this revision, `u_verdict` undecided at 3,585 s of its hour (3.9 GB) with 4 compare points of the byte counts open. Its other jobs were not run on this revision |
 | `pnr-sim-smoke`, `pnr-sim-reset` (outside CI) | netlist passes a top-level test and leaves reset from X with every control output known | met on the routed netlist of this revision: the salted smoke test with 0 errors at cycle 2,171, every control output known for 200 cycles after reset |
 | `lint`, `elab` | lint clean, no latch, loop, undriven or multiply driven net | met on every unit, on `ard_top` and on the reduced top |
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met: 99.0 % of lines (790 of 798), 99.5 % of branches (1,085 of 1,090), 146 of 146 cover points |
