@@ -228,35 +228,27 @@ the top hands it, then the top with every unit as a black box in both
 designs. ``make pnr-equiv-synth`` runs the same jobs on the netlist of
 synthesis with the units kept. Each job has two threads, 8 GB and one
 hour. On the routed netlist of this revision every job passes except
-``u_verdict``, which ends undecided (exit 2) at its budget with the
-upper bits of the byte count of both ports open (``a_count_reg`` of
+``u_verdict``, which is undecided at its budget with the upper bits of
+the byte count of both ports open (``a_count_reg`` of
 ``ard_verdict_port``, the count of a beat's ``tkeep`` bits). ``make
 pnr-equiv-synth PNR_EQ_ONLY=u_verdict`` ends the same way on the
 synthesized netlist (3,585 s, 3.9 GB, 4 compare points open).
 
-The cause is known only in part. The count is not hard on its own: in
-runs by hand the checker proved it within seconds when it was
-synthesized alone and when its cells were copied out of the unit's
-netlist. In the proof of the whole unit the checker first pairs the
-unit's registers, and the points of the count are then left to a search
-that does not finish. A proof of the unit synthesized alone, with the
-count moved into a module of its own and left as a box, ran out of its
-memory budget, so the rest of the unit is hard for the checker too. With the synthesis
-stages of the unit alone as hints, the netlist of that same synthesis
-was proved in minutes, with the count written either as a loop or as a
-tree of kept sums. The layout's netlist comes from the synthesis of the
-reduced top, whose stages hold the whole top as one flat module that a
-unit job cannot read, and the stages of the unit alone did not lead the
-proof of the top's ``u_verdict`` to an answer before that run was
-stopped. A proof guided by stages that lead to the netlist under test
-needs each unit synthesized on its own and joined into the top for the
-layout, which has not been built.
+The cause is known in part. The count is easy for the checker on its
+own, and what stays open is the count inside the proof of the whole
+unit, whose registers the checker has to pair first. A proof guided by
+the intermediate netlists of the synthesis that built the netlist under
+test would finish, but the synthesis of the reduced top writes them for
+the whole top as one flat module, which the checker cannot use for one
+unit. Building each unit in a synthesis of its own and joining the units
+into the top for the layout would give every unit proof its own guide;
+that flow has not been built.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the
-synthesis stages as hints, a run on the flat synthesized netlist used
-its 30-minute budget and 5.9 GB, and a run on the flat routed netlist of
-release 1.0 its one-hour budget and 7.1 GB.
+intermediate netlists of synthesis as a guide, a run on the flat
+synthesized netlist used its 30-minute budget and 5.9 GB, and a run on
+the flat routed netlist of release 1.0 its one-hour budget and 7.1 GB.
 
 Note that the references of ``ard_label``, ``ard_age``, ``ard_ctl`` and
 ``ard_verdict`` hold unknown values (a read past the end of the

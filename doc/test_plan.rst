@@ -192,10 +192,11 @@ Tests
        64 KiB or more must leave a log record, whose length saturates at
        65,535
    * - ``byte_count``
-     - Every length from 60 to 191 bytes on each port, with one frame of 4
-       to 24 beats and jumbo frames of 9,000, 9,153 and 9,216 bytes, so
-       that every last-beat size from 1 to 64 bytes comes in frames of one
-       beat (60 to 64 bytes) and of two and more. The frames are sent
+     - Every length from 60 to 191 bytes on each port, one frame of 4 to
+       24 beats for each last-beat size, and jumbo frames of 9,000, 9,153
+       and 9,216 bytes, so that every last-beat size from 1 to 64 bytes
+       comes in frames of two beats and more, and sizes 60 to 64 also in
+       frames of one beat. The frames are sent
        grouped by last-beat size at line rate, then shuffled with idle
        cycles before and inside them, then as frames of 65,598 and 65,599
        bytes. Each port and last-beat size has its own rule, and port 0
@@ -207,8 +208,8 @@ Tests
        every dropped frame must leave a log record equal to the model's,
        with a record for every last-beat size. Last, one round per
        last-beat size sets each output's link meter, with LINK_RATE at 0,
-       to a forwarded frame of that size plus 24 bytes, and a SYN on the
-       other port queues a cookie behind it. The cookie must wait while
+       to a forwarded frame with that last-beat size plus 24 bytes, and a
+       SYN on the other port queues a cookie behind it. The cookie must wait while
        LINK_SLACK equals the meter and start within the wait bound once
        LINK_SLACK is one byte higher. The rules sit in overlay slots of
        priority 0, which win over any RFC result, and the bank is

@@ -17,8 +17,8 @@ at both corners, with every path from `aresetn` timed and the ports
 loaded and driven. Its routed netlist is proved equal to its RTL unit
 by unit except `u_verdict`, whose proof gives no answer within its
 budget, so `make pnr` fails and this revision is not a release
-(`VERSION` reads 1.1-dev). Release 1.0, which had no SYN proxy, is the
-commit that first set `VERSION` to 1.0.
+(`VERSION` reads 1.1-dev). Release 1.0, without the SYN proxy, is the
+commit that set `VERSION` to 1.0.
 [doc/known_issues.rst](doc/known_issues.rst) lists these and every other
 open item.
 
