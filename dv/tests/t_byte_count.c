@@ -43,6 +43,23 @@
 #define METER_WAIT_BOUND 7
 #define METER_FRAMES 4
 
+/* Sixteen cycles at the full drain rate clear about 3,500 bytes after the
+ * write delay, several times what a round leaves in a meter */
+#define METER_EMPTY_CYCLES 16
+
+/* Fillers are one to three beats long. A cookie joins its queue 3 cycles
+ * before its SYN leaves the delay line. */
+#define FILLER_BEATS_MAX 3
+#define COOKIE_JOIN_LEAD 3
+
+/* Look a few cycles past the wait bound, by which a two-beat cookie
+ * started at the bound has ended */
+#define METER_AFTER_BOUND 4
+
+/* Cap the final wait for cookies, which a passing run has already seen
+ * in their rounds */
+#define COOKIE_WAIT_LIMIT 20000
+
 /* Scheduling lead */
 #define LEAD 2000
 
@@ -98,16 +115,13 @@ static void plan_rules(void)
     slot_action[PROXY_SLOT] = ARD_ACT_PROXY;
 }
 
-/*
- * Set the rules in overlay slots of priority 0 and commit a bank whose
- * RFC tables are never written. Loading the tables takes about 400,000
- * cycles, and an overlay rule of priority 0 wins over any RFC winner, so
- * the undefined RFC result never decides a packet of this test.
- */
+/* Set the rules at overlay priority 0 and commit without writing the RFC
+ * tables, because loading them takes about 400,000 cycles and a priority-0
+ * overlay rule wins over any RFC result */
 static void load_overlay(void)
 {
-    int rtl;
-    int mdl;
+    int design;
+    int model;
 
     tb_info("setting %u overlay rules", SLOTS);
     for (unsigned slot = 0; slot < SLOTS; slot++) {
@@ -120,14 +134,14 @@ static void load_overlay(void)
         rule.rule.proto = slot_proto[slot];
         rule.rule.action = slot_action[slot];
         rule.valid = 1;
-        rtl = ard_ovl_set(tb_rtl(), slot, &rule);
-        mdl = ard_ovl_set(tb_mdl(), slot, &rule);
-        tb_expect_same("overlay set", rtl, mdl);
+        design = ard_ovl_set(tb_rtl(), slot, &rule);
+        model = ard_ovl_set(tb_mdl(), slot, &rule);
+        tb_expect_same("overlay set", design, model);
     }
     tb_info("committing the bank");
-    rtl = ard_commit(tb_rtl(), 0);
-    mdl = ard_commit(tb_mdl(), 0);
-    tb_expect_same("commit", rtl, mdl);
+    design = ard_commit(tb_rtl(), 0);
+    model = ard_commit(tb_mdl(), 0);
+    tb_expect_same("commit", design, model);
 }
 
 /* Apply a key, so that the PROXY rule answers SYNs */
@@ -139,7 +153,7 @@ static void apply_key(void)
     tb_write_both(ARD_REG_PX_KEY_APPLY, 1);
 }
 
-/* Check that the capture and the test agree on a frame's rule */
+/* Check a capture frame's rule */
 static void check_capture(const tb_frame *frame, unsigned slot)
 {
     ard_key key;
@@ -154,7 +168,7 @@ static void check_capture(const tb_frame *frame, unsigned slot)
     }
 }
 
-/* Keep the test's own count of each rule's packets and bytes */
+/* Count the packets and bytes sent */
 static tb_pkt *account(tb_pkt *pkt, unsigned slot)
 {
     if (pkt != NULL) {
@@ -173,7 +187,7 @@ static void keep_lead(int port)
     }
 }
 
-/* Port whose next frame can start first */
+/* Pick the port that starts first */
 static int earlier_port(const unsigned *next, const unsigned *count)
 {
     if (next[0] == count[0]) {
@@ -185,8 +199,7 @@ static int earlier_port(const unsigned *next, const unsigned *count)
     return tb_port_next_start(1) < tb_port_next_start(0);
 }
 
-/* Frames of each port in order of last-beat size, at line rate, so that
- * frames of one rule follow each other */
+/* Send frames by last-beat size */
 static void send_grouped(tb_frame *const *frames, const unsigned *count)
 {
     unsigned next[TB_PORTS] = {0, 0};
@@ -202,7 +215,7 @@ static void send_grouped(tb_frame *const *frames, const unsigned *count)
     }
 }
 
-/* The same frames shuffled, with idle cycles before and inside them */
+/* Send shuffled frames with gaps */
 static void send_shuffled(tb_frame *const *frames, const unsigned *count)
 {
     unsigned *order[TB_PORTS];
@@ -247,21 +260,20 @@ static void send_shuffled(tb_frame *const *frames, const unsigned *count)
     free(order[1]);
 }
 
-/* Head frame of a port and size, padded to len bytes with a pattern that
- * shows a lost or repeated beat */
+/* Pad a head frame to len bytes */
 static uint8_t *padded_frame(const tb_frame *head, unsigned len)
 {
     uint8_t *data = malloc(len);
 
+    /* Number the words to expose a lost or repeated beat */
     for (unsigned at = 0; at < len; at++) {
-        data[at] = (uint8_t)(at / 4 ^ (at % 4) << 6 ^ len);
+        data[at] = (uint8_t)((at / 4) ^ ((at % 4) << 6) ^ len);
     }
     memcpy(data, head->data, head->len);
     return data;
 }
 
-/* Frames of 65,598 and 65,599 bytes on both ports, one forwarded and one
- * dropped on each */
+/* Send frames over 65,535 bytes */
 static void send_big(tb_frame *const *frames, const unsigned *count)
 {
     tb_info("frames of 65,598 and 65,599 bytes on both ports");
@@ -290,8 +302,7 @@ static void send_big(tb_frame *const *frames, const unsigned *count)
     }
 }
 
-/* Pairs of frames of one length entering both ports in the same cycle,
- * to a rule that both share */
+/* Send pairs to the shared rules */
 static void send_shared(const tb_frame *frames, unsigned count)
 {
     tb_info("%u frame pairs to the shared rules, both ports in one cycle",
@@ -320,8 +331,7 @@ static void send_shared(const tb_frame *frames, unsigned count)
     }
 }
 
-/* Start of the first generated frame of an output after base frames, from
- * cycle from to end, or -1 */
+/* Find when the cookie starts */
 static int64_t cookie_start(int output, uint64_t base, int64_t from,
                             int64_t end)
 {
@@ -333,14 +343,10 @@ static int64_t cookie_start(int output, uint64_t base, int64_t from,
     return -1;
 }
 
-/*
- * One meter round per last-beat size. With LINK_RATE at 0 each output's
- * meter holds exactly the wire bytes of one filler frame, its bytes plus
- * 24, and a SYN on the other port queues a cookie behind it. With
- * LINK_SLACK equal to the meter the cookie must wait, and once the slack
- * is one byte higher it must start within the wait bound. A beat counted
- * one byte short starts it early, and one byte long keeps it back.
- */
+/* Check the metered bytes of one last-beat size on both outputs. A beat
+ * counted one byte short lets the cookie start while the slack equals the
+ * filler's wire bytes, and one byte long keeps it back once the slack is
+ * one byte higher. */
 static void meter_round(const tb_frame *frames, unsigned size)
 {
     const tb_frame *fill[TB_PORTS] = {&frames[0], &frames[1]};
@@ -355,7 +361,7 @@ static void meter_round(const tb_frame *frames, unsigned size)
     for (int output = 0; output < TB_PORTS; output++) {
         tb_write_both(ARD_REG_LINK_RATE(output), METER_DRAIN_RATE);
     }
-    tb_wait(16);
+    tb_wait(METER_EMPTY_CYCLES);
     for (int output = 0; output < TB_PORTS; output++) {
         wire[output] = fill[output]->len + TB_LINK_TLAST_BYTES;
         tb_write_both(ARD_REG_LINK_RATE(output), 0);
@@ -363,7 +369,7 @@ static void meter_round(const tb_frame *frames, unsigned size)
         base[output] = tb_generated_before(output, tb_now() + 1);
     }
 
-    /* Send the fillers, then the SYNs whose cookies wait behind them */
+    /* Send the fillers */
     fill_at = later(later(tb_port_next_start(0), tb_port_next_start(1)),
                     tb_now() + 8);
     for (int output = 0; output < TB_PORTS; output++) {
@@ -373,8 +379,11 @@ static void meter_round(const tb_frame *frames, unsigned size)
                            fill_at),
                 METER_SLOT);
     }
+
+    /* Send the SYNs so that each cookie joins its queue after the longest
+     * filler has left and the meter has counted its last beat */
     syn_at = later(later(tb_port_next_start(0), tb_port_next_start(1)),
-                   fill_at + 3 + 4);
+                   fill_at + FILLER_BEATS_MAX + COOKIE_JOIN_LEAD + 1);
     for (int output = 0; output < TB_PORTS; output++) {
         account(tb_send_at(1 - output, syn[output]->data, syn[output]->len,
                            0, syn_at),
@@ -399,7 +408,7 @@ static void meter_round(const tb_frame *frames, unsigned size)
         raised[output] = tb_last_accept();
     }
     tb_wait_until(later(raised[0], raised[1]) + METER_WRITE_DELAY + 1 +
-                  METER_WAIT_BOUND + 4);
+                  METER_WAIT_BOUND + METER_AFTER_BOUND);
     for (int output = 0; output < TB_PORTS; output++) {
         int64_t bound =
             raised[output] + METER_WRITE_DELAY + 1 + METER_WAIT_BOUND;
@@ -429,9 +438,9 @@ static void run_meter(const tb_frame *frames, unsigned count)
     tb_info("link meter rounds of last-beat sizes 1 to %u on both outputs",
             SIZES);
 
-    /* Take each write response at once. The testbench's own meter check
-     * takes a new slack at the response, and the design may take it from
-     * the write's accept on. */
+    /* Take each write response at once, because the testbench's meter
+     * check takes a new slack at the response and the design may take it
+     * from the write's accept on */
     tb_bus_plain(1);
     for (unsigned size = 1; size <= SIZES; size++) {
         const tb_frame *round = &frames[METER_FRAMES * (size - 1)];
@@ -451,8 +460,7 @@ static void run_meter(const tb_frame *frames, unsigned count)
     tb_info("meter rounds done");
 }
 
-/* Every packet against the test's own rule, verdict and length, and a
- * checked log record of every dropped one */
+/* Check verdicts, lengths and log records */
 static void check_packets(void)
 {
     unsigned logged[TB_PORTS][SIZES + 1];
@@ -502,7 +510,7 @@ static void check_packets(void)
             checked);
 }
 
-/* Counters of every rule against the model and the lengths sent */
+/* Compare the rule counters */
 static void check_counters(void)
 {
     uint64_t total = 0;
@@ -585,7 +593,7 @@ TB_TEST(byte_count)
     /* Test the link meter with every last-beat size */
     run_meter(meter_frames, meter_count);
     tb_drain();
-    tb_gen_finish(20000);
+    tb_gen_finish(COOKIE_WAIT_LIMIT);
 
     /* Compare every packet, counter and statistic */
     check_packets();

@@ -53,9 +53,9 @@ def headers(rng, port, length, dport):
 
 
 def udp_frame(rng, port, length, dport):
-    """Frame of exactly length bytes. Every other frame ends its IP packet
-    early and carries random Ethernet padding, so that the frame length
-    and the IP length differ."""
+    """Frame of length bytes. About half the frames, picked at random, end
+    their IP packet at a random point and carry random Ethernet padding
+    after it, so that the IP length is usually shorter than the frame."""
     packet, size = headers(rng, port, length, dport)
     room = length - size
     payload = room if rng.randrange(2) else rng.randrange(room + 1)
@@ -92,7 +92,7 @@ def main():
     folder = output_dir()
     rng = random.Random(SEED)
 
-    # Frames of each port to its own rules
+    # Frames of each port to the rules of that port
     frames = []
     for port in range(2):
         lengths = list(SHORT_LENGTHS) + long_lengths(rng, 3, 23) + \
