@@ -242,7 +242,10 @@ test would finish, but the synthesis of the reduced top writes them for
 the whole top as one flat module, which the checker cannot use for one
 unit. Building each unit in a synthesis of its own and joining the units
 into the top for the layout would give every unit proof its own guide;
-that flow has not been built.
+that flow has not been built. The verdict unit synthesized alone with
+the synthesis option that leaves out the rewrites hardest to prove was
+proved equal without any guide in minutes, at no cost in cells or
+slack; the reduced top has not been synthesized and laid out that way.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the
