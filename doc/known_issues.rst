@@ -332,14 +332,12 @@ CI time
    The requirements aim CI at half an hour, and the target is a run of
    ``.ci/run`` under 35 minutes on a clean clone on an idle 8-core
    machine. A run on a clean clone of this revision with an empty HOME
-   passed in 40 minutes 5 s and 11,575 s of processor time, on a machine
-   that also ran the layout's equivalence proof of ``u_verdict`` on two
-   threads. A run of the revision before, without ``tb_proxy_reset`` and
-   ``tb_link_meter``, passed in 34 minutes under the same kind of load.
-   Both tests load a policy, about 413,000 cycles each time
-   (``tb_proxy_reset`` five times, in about 9 minutes), and row m47 now
-   runs against ``tb_link_meter`` in 753 s. The present schedule has not
-   been measured on an idle machine.
+   passed in 52 minutes 16 s, on a machine that also ran synthesis and
+   equivalence jobs by hand and a test build, each on two cores. The
+   tests ``tb_proxy_reset`` and ``tb_link_meter`` each load a policy,
+   about 413,000 cycles each time (``tb_proxy_reset`` five times, in
+   about 9 minutes), and row m47 runs against ``tb_link_meter`` in 753 s.
+   The present schedule has not been measured on an idle machine.
 
    The jobs below take the most processor time. Their wall-clock times
    were taken on the shared machine, whose load stretches them by up to
