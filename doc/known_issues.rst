@@ -275,6 +275,19 @@ m17
 Weaknesses
 ----------
 
+Margin of the reduced top in synthesis
+   The synthesis of the reduced top for ``make pnr`` meets its clock by an
+   estimate of 33 ps on this revision. With only the verdict unit's byte
+   count moved into a module of its own and kept, the same synthesis
+   missed by 51 ps in the flow table's write-back stage (from
+   ``wb_updated`` to ``wb_live_at`` in ``ard_ftab_store``), because the
+   cells it builds depend on the order in which it meets the gates, so a
+   small change anywhere can move that path by tens of picoseconds.
+
+VERSION register
+   The VERSION register reads 0x00010000, the value of release 1.0. It is
+   not changed for this revision, which is not a release.
+
 Runs outside CI
    The long runs ``make tb-rate-full``, ``tb-proxy-load-full``,
    ``tb-proxy-mix-full`` (48 minutes at seed 1) and ``tb-churn`` (about
