@@ -236,11 +236,11 @@ synthesized netlist (3,585 s, 3.9 GB, 4 compare points open).
 
 The cause is known in part. The count is easy for the checker on its
 own, and what stays open is the count inside the proof of the whole
-unit, whose registers the checker has to pair first. A proof guided by
-the intermediate netlists of the synthesis that built the netlist under
-test would finish, but the synthesis of the reduced top writes them for
-the whole top as one flat module, which the checker cannot use for one
-unit. Building each unit in a synthesis of its own and joining the units
+unit, whose registers the checker has to pair first. A netlist of the
+unit synthesized alone was proved in minutes when the checker was guided
+by the intermediate netlists of that same synthesis, but the synthesis
+of the reduced top writes them for the whole top as one flat module,
+which the checker cannot use for one unit. Building each unit in a synthesis of its own and joining the units
 into the top for the layout would give every unit proof its own guide;
 that flow has not been built. The verdict unit synthesized alone with
 the synthesis option that leaves out the rewrites hardest to prove was
