@@ -245,7 +245,10 @@ into the top for the layout would give every unit proof its own guide;
 that flow has not been built. The verdict unit synthesized alone with
 the synthesis option that leaves out the rewrites hardest to prove was
 proved equal without any guide in minutes, at no cost in cells or
-slack; the reduced top has not been synthesized and laid out that way.
+slack. In a run by hand the reduced top synthesized with that option
+missed its clock by 1 ps by the estimate of synthesis, and the proof of
+its ``u_verdict`` had found no answer when it was stopped after 23
+minutes; it has not been laid out.
 
 The whole top is not proved flat, because the equivalence checker gave
 no answer on it: with ``aresetn`` held low for two cycles and the
