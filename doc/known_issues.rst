@@ -348,8 +348,8 @@ CI time
    The requirements aim CI at half an hour, and the target is a run of
    ``.ci/run`` under 35 minutes on a clean clone on an idle 8-core
    machine. A run on a clean clone of this revision with an empty HOME
-   passed in 52 minutes 16 s, on a machine that also ran synthesis and
-   equivalence jobs by hand and a test build, each on two cores. The
+   passed in 41 minutes 57 s, on a machine that also ran a synthesis and
+   equivalence job by hand for part of the run. The
    tests ``tb_proxy_reset`` and ``tb_link_meter`` each load a policy,
    about 413,000 cycles each time (``tb_proxy_reset`` five times, in
    about 9 minutes), and row m47 runs against ``tb_link_meter`` in 753 s.

@@ -126,7 +126,7 @@ sequence.
 | `coverage` | 90 % of lines and branches, every cover point of the test plan | met: 99.0 % of lines (790 of 798), 99.5 % of branches (1,085 of 1,090), 146 of 146 cover points |
 | `formal` | forwarding, key uniqueness, sequential results, no loss, order and latency, epoch, generated frames and translation | 13 proofs and 2 cover runs: delay line, verdict ring, label and RFC epoch, flow-table epoch, both FIFOs, output merge (`vmerge`) and translation (`vxlate`) unbounded, and on a 2-bucket, 2-way flow table forwarding bounded at depth 14, uniqueness at 18, the sequential reference at 17, with the SYN proxy at 16 (`ftab_proxy_p2`) and with action codes 5 to 7 at 15 (`ftab_codes`). Every one passed on this revision in a CI run on a clean clone, the longest `ftab_keep` in 695 s on a loaded machine |
 | `formal-deep` (outside CI) | the same at greater depth | met on this revision: `ftab_forward_deep` (depth 15) in 353 s, `ftab_forward7` (17) in 190 s, `ftab_seq7` (20) in 180 s, `ftab_seq_proxy` (19) in 630 s, `ftab_forward_proxy` (14) in 359 s, and the covers of `ftab_reach_proxy` reached by step 17 |
-| `.ci/run` | CI in about half an hour (under 35 minutes on a clean clone on an idle 8-core machine) | not shown: a run of a clean clone of this revision with an empty HOME passed in 52 minutes 16 s (89 tests, 15 proofs, 46 mutant rows) on a machine that also ran synthesis and equivalence jobs by hand |
+| `.ci/run` | CI in about half an hour (under 35 minutes on a clean clone on an idle 8-core machine) | not shown: a run of a clean clone of this revision with an empty HOME passed in 41 minutes 57 s (89 tests, 15 proofs, 46 mutant rows) on a machine that also ran a synthesis and equivalence job by hand for part of the run |
 | `mutants` | every row killed, at most two waived | 46 rows: 45 killed by the tests they name and 1 waived (m17), every row on this revision |
 
 The reduced sizes of `make pnr` are a flow table of 32 buckets by 2
